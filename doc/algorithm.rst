@@ -117,9 +117,9 @@ The output symbols are the final hard decisions hd(A) of the K information symbo
 Floating-point model
 --------------------
 
-The floating-point mode of the C model follows the same schedule, stop rule and check-node rule (min1, idx1, min2, idx2, first and second choices, pairs) in double precision. It keeps all 15 deviations (no truncation and no fill), applies no saturation anywhere, and takes the channel reliabilities before quantization. Where the fixed-point rule uses MSG_MAX for a missing pair term the float rule uses infinity. Ties are broken as in fixed point.
+The floating-point mode of the C model follows the same schedule, stop rule and check-node rule (min1, idx1, min2, idx2, first and second choices, pairs) in double precision. It keeps all 15 deviations (no truncation and no fill), applies no saturation anywhere, and takes the channel reliabilities before quantization. Where the fixed-point rule uses MSG_MAX (the starting min1 and min2, and a missing pair term) the float rule uses infinity. Ties are broken as in fixed point.
 
 Channel model
 -------------
 
-The testbench and the error-rate runs use BPSK over AWGN. Bit b of a symbol x is (x >> b) & 1 and is sent as +1 for 0 and -1 for 1. For a noise variance sigma^2 = 1 / (2 * (K/N) * 10^(EbN0/10)) each received bit y gives L_b = 2 * y / sigma^2. The hard decision z has bit b set where L_b < 0, and R(eta) is the sum of |L_b| over the bits set in eta. The 6-bit channel reliability is min(63, floor(R(eta) * QSCALE + 0.5)) with QSCALE = 2 unless a run states otherwise.
+The testbench and the error-rate runs use BPSK over AWGN. Bit b of a symbol x is (x >> b) & 1 and is sent as +1 for 0 and -1 for 1. For a noise variance sigma^2 = 1 / (2 * (K/N) * 10^(EbN0/10)) each received bit y gives L_b = 2 * y / sigma^2. The hard decision z has bit b set where L_b < 0, and R(eta) is the sum of |L_b| over the bits set in eta, added in ascending bit order. The 6-bit channel reliability is min(63, floor(R(eta) * QSCALE + 0.5)) with QSCALE = 2 unless a run states otherwise.

@@ -1,0 +1,42 @@
+# Reference model: library, DPI object, driver and self-tests
+
+BUILD ?= ../../build/model
+CFG_DIR ?= ../cfg
+CC = gcc
+AR ?= ar
+CFLAGS ?= -std=c11 -O2 -Wall -Wextra -Wpedantic
+override CFLAGS += -fPIC -ffp-contract=off -Iinclude
+LDLIBS = -lm -lpthread
+
+SOURCES := $(wildcard src/*.c)
+HEADERS := $(wildcard include/*.h)
+OBJECTS := $(SOURCES:src/%.c=$(BUILD)/%.o)
+
+.PHONY: all check clean
+
+all: $(BUILD)/brd_model $(BUILD)/brd_selftest $(BUILD)/libbrd_model.a $(BUILD)/libbrd_model.so
+
+check: $(BUILD)/brd_selftest
+	$(BUILD)/brd_selftest $(CFG_DIR)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.o: src/%.c $(HEADERS) | $(BUILD)
+	$(CC) $(CFLAGS) -c $< -o $@
+
+$(BUILD)/libbrd_model.a: $(OBJECTS)
+	rm -f $@
+	$(AR) rcs $@ $^
+
+$(BUILD)/libbrd_model.so: $(OBJECTS)
+	$(CC) -shared -o $@ $^ $(LDLIBS)
+
+$(BUILD)/brd_model: main.c $(BUILD)/libbrd_model.a $(HEADERS)
+	$(CC) $(CFLAGS) main.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
+
+$(BUILD)/brd_selftest: selftest.c $(BUILD)/libbrd_model.a $(HEADERS)
+	$(CC) $(CFLAGS) selftest.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
+
+clean:
+	rm -rf $(BUILD)
