@@ -104,7 +104,7 @@ offset   name                access  reset       fields
 
 A counter counts when a status beat is accepted on the output and wraps at 2^32. A clear in the same cycle as an increment leaves the counter at 1, so no sector is lost from the count.
 
-The decoder samples OFFSET, LIMIT, CTRL.RETRY_EN, RETRY_OFFSET and RETRY_LIMIT once for each sector, in the cycle its first attempt starts (or its result is formed, when it is not decoded). The sample takes the values held at the start of that cycle, so a write in the same cycle applies from the next sector on. A write never changes a sector already started.
+The decoder samples OFFSET, LIMIT, CTRL.RETRY_EN, RETRY_OFFSET and RETRY_LIMIT once for each sector, in the cycle the decoder takes the sector up, which is the cycle it decides either to start the first attempt or, for a sector that is not decoded, to report it at once. The sample takes the values held at the start of that cycle, so a write in the same cycle applies from the next sector on. A write never changes a sector already started.
 
 Reset
 -----
