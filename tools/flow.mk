@@ -1,0 +1,171 @@
+# Tool commands of the flow, included by the Makefile
+
+SIMULATOR ?= poppy
+VERILATOR ?= verilator
+SLANG ?= slang
+SYNTH_TOOL ?= gatesyn
+EQUIV_TOOL ?= eqcheck
+ROUTER ?= laypnr
+C_COMPILER ?= gcc
+DPI_CFLAGS ?= -std=c11 -O2 -ffp-contract=off
+
+# Simulated time limit in ticks. The wall-clock limit of the Makefile is the
+# one that normally ends a hung test.
+SIM_TIME_LIMIT ?= 1000000000000000
+SIM_THREADS ?= 1
+SIM_ERROR_PATTERN := ^(ERROR|FATAL):
+
+# Verilator build of the testbench for coverage
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+COV_ERROR_PATTERN := %(Error|Fatal)|Assertion failed
+
+# ASAP7 slow corner, standard cells ahead of the macros so that their time
+# unit (ps) rules the run
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+CELL_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+CELL_LIBS_SLOW := \
+  $(CELL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(CELL_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(CELL_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(CELL_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(CELL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS := $(addprefix $(CELL_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
+SYNTH_LIBS := $(CELL_LIBS_SLOW) $(MACRO_LIBS)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SCRIPT := tools/synth.tcl
+EQUIV_BUDGET ?= 1800
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+# Layout runs the stock flow with our router in place of OpenROAD
+ROUTER_EXE := $(shell command -v $(ROUTER) 2>/dev/null)
+
+# Every tool of the flow must be on PATH
+FLOW_TOOLS := $(SIMULATOR) $(VERILATOR) $(SLANG) $(SYNTH_TOOL) $(EQUIV_TOOL) $(ROUTER) $(C_COMPILER)
+define check_tools
+missing=0; \
+for tool in $(FLOW_TOOLS); do \
+  if command -v $$tool > /dev/null; then echo "$$tool: $$($$tool --version 2>&1 | head -n 1)"; \
+  else echo "$$tool: not found"; missing=1; fi; \
+done; \
+[ $$missing -eq 0 ]
+endef
+
+# Lint with Verilator and slang, any warning fails
+# $(1) file lists, $(2) top, $(3) log folder
+define lint_rtl
+mkdir -p $(3)
+$(VERILATOR) --lint-only -Wall --top-module $(2) $(addprefix -f ,$(1)) $(LINT_WAIVERS) \
+  > $(3)/verilator.log 2>&1 || { cat $(3)/verilator.log; exit 1; }
+! grep -E '^%(Warning|Error)' $(3)/verilator.log
+$(SLANG) -q --top $(2) -Werror $(addprefix -f ,$(1)) \
+  > $(3)/slang.log 2>&1 || { cat $(3)/slang.log; exit 1; }
+! grep -E 'warning:|error:' $(3)/slang.log
+endef
+
+# Elaboration of the synthesizable design: no latch, loop, undriven or
+# multiply driven net. The macro models are trusted and kept as black boxes.
+# $(1) file lists, $(2) top, $(3) log
+define elab_rtl
+mkdir -p $(dir $(3))
+$(SYNTH_TOOL) lint --top $(2) --rules chip --no-latches $(addprefix -f ,$(1)) \
+  $(addprefix -I ,$(RAM_MODELS_DIR)) $(addprefix --ours ,$(MACRO_MODELS)) \
+  $(addprefix --blackbox ,$(MACRO_NAMES)) > $(3) 2>&1; \
+  rc=$$?; cat $(3); \
+  if [ $$rc -ne 0 ] || grep -qE '^(Warning|ERROR|Error)' $(3); then \
+    echo "elaboration found problems, see $(3)"; exit 1; \
+  fi
+endef
+
+# Simulator build and run
+# A build compiles the testbench and runs it to time 0, and only a refused
+# compile fails it. Compiled work stays in the cache folder for later runs.
+# $(1) build folder, $(2) file list, $(3) top
+define sim_compile
+timeout $(BUILD_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
+  $(if $(DPI_SOURCES),$(addprefix --c-include ,$(wildcard $(DPI_INCLUDE)))) \
+  --top $(3) --cache $(1)/cache -timeout 0 --status $(1)/build.status \
+  > $(1)/build.log 2>&1; \
+  if [ ! -s $(1)/build.status ] || grep -q '^refused' $(1)/build.status; then \
+    tail -n 30 $(1)/build.log; echo "testbench build failed, see $(1)/build.log"; exit 1; \
+  fi
+endef
+
+# $(1) build folder, $(2) file list, $(3) top, $(4) seed, $(5) plusargs,
+# $(6) log
+define sim_execute
+timeout $(TEST_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
+  $(if $(DPI_SOURCES),$(addprefix --c-include ,$(wildcard $(DPI_INCLUDE)))) \
+  --top $(3) --cache $(1)/cache -timeout $(SIM_TIME_LIMIT) --threads $(SIM_THREADS) \
+  --seed $(4) $(if $(filter $(RANDOM_START_PLUSARG),$(5)),--two-state=random:$(4) --two-state-module $(TOP)) \
+  $(5) > $(6) 2>&1
+endef
+
+# Verilator build with line, branch and covergroup coverage
+# $(1) build folder, $(2) file list, $(3) top
+define cov_compile
+mkdir -p $(1)/dpi
+for source in $(DPI_SOURCES); do \
+  $(C_COMPILER) $(DPI_CFLAGS) -fPIC $(addprefix -I,$(wildcard $(DPI_INCLUDE))) \
+    -I$(VERILATOR_ROOT_DIR)/include/vltstd -c $$source -o $(1)/dpi/$$(basename $$source .c).o || exit 1; \
+done
+timeout $(BUILD_TIMEOUT) $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+  --top-module $(3) -f $(2) $(abspath $(patsubst %.c,$(1)/dpi/%.o,$(notdir $(DPI_SOURCES)))) \
+  -LDFLAGS -lm -Mdir $(1)/obj -o $(3) > $(1)/build.log 2>&1 || { tail -n 30 $(1)/build.log; exit 1; }
+endef
+
+# $(1) build folder, $(2) top, $(3) seed, $(4) plusargs, $(5) log
+define cov_execute
+timeout $(TEST_TIMEOUT) $(1)/obj/$(2) +verilator+seed+$(3) \
+  $(if $(filter $(RANDOM_START_PLUSARG),$(4)),+verilator+rand+reset+2) \
+  +verilator+coverage+file+$(basename $(5)).dat $(4) > $(5) 2>&1
+endef
+
+# Synthesis of the default build at the slow corner
+# $(1) top, $(2) file lists, $(3) constraints, $(4) output folder
+define synth_run
+mkdir -p $(4)
+SYNTH_TOP='$(1)' SYNTH_LISTS='$(2)' SYNTH_SDC='$(3)' SYNTH_OUT='$(4)' \
+  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(JOBS)' \
+  $(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(4)/synth.log 2>&1; \
+  rc=$$?; grep -E '^(Note: \[FLOW-04|ERROR|Warning)|fakeram7_|^(cells|area|worst slack)' $(4)/synth.log; \
+  [ $$rc -eq 0 ] || { tail -n 20 $(4)/synth.log; echo "synthesis failed, see $(4)/synth.log"; exit 1; }
+endef
+
+# Equivalence of the synthesized netlist with the RTL, in two jobs
+# The first compares against an independent reading of the RTL. It runs with
+# the control rule off, because that reference has no register names to pair
+# the reset synchronizer with. The second pairs every register against the
+# synthesizer's word-level view of the RTL, so the rule on clears and clocks
+# is checked there.
+# $(1) top, $(2) reference under out/, $(3) further keys
+define equiv_job
+{ echo "input_paths:"; \
+  echo "  - ['out/$(2)', 'out/ref.v.boxes']"; \
+  echo "  - ['out/net.v', 'out/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))]"; \
+  echo "golden_x: free"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['out/stages']"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+  printf '%s\n' $(3); }
+endef
+
+# $(1) top, $(2) file lists, $(3) synthesis folder holding out/
+define equiv_run
+$(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  -o $(3)/out/ref.v --findings $(3)/out/ref_findings.txt $(addprefix -f ,$(2)) \
+  > $(3)/ref.log 2>&1 || { cat $(3)/ref.log; exit 1; }
+$(call equiv_job,$(1),ref.v,'mode: replace' 'coarse_cells: true' 'control_rule: off') > $(3)/equiv_ref.yaml
+$(call equiv_job,$(1),words.v,'mode: strict' 'coarse_cells: words' 'controls: plain') > $(3)/equiv_words.yaml
+cd $$(realpath $(3)) && for job in equiv_ref equiv_words; do \
+  $(EQUIV_TOOL) --config $$job.yaml > $$job.log 2>&1; \
+  rc=$$?; grep -h 'Verdict' $$job.log | tail -n 1; \
+  [ $$rc -eq 0 ] || { tail -n 20 $$job.log; echo "equivalence not proved, see $(3)/$$job.log"; exit 1; }; \
+done
+endef
