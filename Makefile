@@ -1,0 +1,333 @@
+# Build, lint and test of the decoder. Tool commands are in tools/flow.mk.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+MAKEFLAGS += --no-print-directory
+ifndef VERBOSE
+.SILENT:
+endif
+
+# Design and testbench
+TOP ?= brd_top
+TB_TOP ?= brd_tb
+BUILD_DIR ?= build
+
+DEFAULT_CFG_LIST ?= rtl/brd_cfg.f
+UNITS_LIST ?= rtl/brd_units.f
+CFG_DIR ?= dv/cfg
+TB_LIST ?= dv/tb/tb.f
+CHECKERS_LIST ?= dv/checkers/checkers.f
+RAM_MODELS_LIST ?= dv/ram_models/models.f
+RAM_MODELS_DIR ?= dv/ram_models
+MACRO_MODELS ?= $(sort $(wildcard $(RAM_MODELS_DIR)/fakeram7_*.sv))
+MACRO_NAMES ?= $(basename $(notdir $(MACRO_MODELS)))
+MODEL_DIR ?= dv/model
+DPI_SOURCES ?= $(sort $(wildcard $(MODEL_DIR)/src/*.c))
+DPI_INCLUDE ?= $(MODEL_DIR)/include
+TABLES_CHECK ?= python3 scripts/gen_tables.py --check
+LINT_WAIVERS ?= $(wildcard rtl/brd_lint.vlt)
+SYN_SDC ?= syn/brd_top.sdc
+
+DEFAULT_RTL_LISTS = $(DEFAULT_CFG_LIST) $(UNITS_LIST)
+cfg_list = $(if $(filter default,$(1)),$(DEFAULT_CFG_LIST),$(CFG_DIR)/$(1).f)
+
+# One test
+CFG ?= default
+TEST ?= converge
+SEED ?= 1
+PLUSARGS ?=
+TB ?=
+FLIST ?=
+
+# Test lists and limits
+TOP_TESTS ?= dv/tests/top.list
+UNIT_TESTS ?= dv/tests/units.list
+KNOWN_ISSUES ?= dv/tests/known_issues.list
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 900
+RANDOM_START_PLUSARG := +start_random
+
+include tools/flow.mk
+
+# Testbench sources, for rebuilds
+SOURCE_DIRS := $(sort rtl dv $(dir $(DEFAULT_CFG_LIST) $(UNITS_LIST) $(TB_LIST) $(CHECKERS_LIST) $(FLIST)))
+SIM_SOURCES := $(sort $(shell find $(SOURCE_DIRS) -type f \( -name '*.sv' -o -name '*.svh' \
+  -o -name '*.v' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) 2>/dev/null)) Makefile tools/flow.mk
+
+plusargs_tag = $(if $(strip $(1)),_$(shell printf '%s' '$(strip $(1))' | md5sum | cut -c1-8))
+
+# A build also depends on its key, the lists and sources it was made from,
+# which is rewritten only when it changes
+SIM_KEY = $(call cfg_list,$(CFG)) $(UNITS_LIST) $(RAM_MODELS_LIST) $(CHECKERS_LIST) $(TB_LIST) \
+  $(TB_TOP) $(DPI_SOURCES) $(DPI_INCLUDE)
+UNIT_KEY = $(RAM_MODELS_LIST) $(FLIST) $(TB) $(DPI_SOURCES) $(DPI_INCLUDE)
+write_key = $(shell mkdir -p $(dir $(1)) && { printf '%s\n' '$(strip $(2))' | cmp -s - $(1) || \
+  printf '%s\n' '$(strip $(2))' > $(1); })
+
+SIM_DIR = $(BUILD_DIR)/sim/$(CFG)
+SIM_LOG = $(SIM_DIR)/$(TEST)_$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
+COV_DIR = $(BUILD_DIR)/cov/$(CFG)
+COV_LOG = $(COV_DIR)/$(TEST)_$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
+UNIT_DIR = $(BUILD_DIR)/unit/$(TB)
+UNIT_LOG = $(UNIT_DIR)/$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
+
+ifneq ($(filter sim sim-build,$(MAKECMDGOALS)),)
+$(call write_key,$(SIM_DIR)/build.key,$(SIM_KEY))
+endif
+ifneq ($(filter sim-cov,$(MAKECMDGOALS)),)
+$(call write_key,$(COV_DIR)/build.key,$(SIM_KEY))
+endif
+ifneq ($(filter unit unit-build,$(MAKECMDGOALS)),)
+$(call write_key,$(UNIT_DIR)/build.key,$(UNIT_KEY))
+endif
+
+.PHONY: help tools-check lint elab tables-check model sim sim-build sim-run sim-cov unit unit-build \
+  unit-run synth equiv test ci run-items summary clean
+
+help:
+	echo "make tools-check     every tool of the flow on PATH, with its version"
+	echo "make lint            Verilator and slang on the default build"
+	echo "make elab            synthesis read of the default build (latches, loops, drivers)"
+	echo "make tables-check    generated tables against the code properties"
+	echo "make model           C reference model"
+	echo "make sim CFG=default TEST=name SEED=n [PLUSARGS=...]"
+	echo "make sim-cov CFG=default TEST=name SEED=n [PLUSARGS=...]   coverage build"
+	echo "make unit TB=top FLIST=list.f SEED=n [PLUSARGS=...]"
+	echo "make test            every check, unit and top-level test, in parallel"
+	echo "make ci              lint, elab and test"
+	echo "make synth           synthesis of the default build at the slow corner"
+	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
+
+# Fails on a missing file, naming every one
+define need_files
+missing=0; \
+for file in $(1); do \
+  [ -f "$$file" ] || { echo "missing file $$file"; missing=1; }; \
+done; \
+[ $$missing -eq 0 ]
+endef
+
+# Verdict of one simulation log
+# $(1) log, $(2) exit status, $(3) error pattern of the simulator, $(4) name
+define judge_log
+if [ $(2) -eq 124 ] || [ $(2) -eq 137 ]; then reason="time-out after $(TEST_TIMEOUT) s"; \
+elif grep -qE '^TEST FAILED|$(3)' $(1); then reason="failure reported"; \
+elif [ $(2) -ne 0 ]; then reason="simulator exit status $(2)"; \
+elif ! grep -qE '^TEST PASSED[[:space:]]*$$' $(1); then reason="no TEST PASSED line"; \
+else reason=""; fi; \
+if [ -n "$$reason" ]; then \
+  grep -E '^TEST FAILED|$(3)' $(1) | head -n 10; \
+  echo "FAILED $(4): $$reason, see $(1)"; exit 1; \
+fi; \
+echo "PASSED $(4)"
+endef
+
+# Static checks
+tools-check:
+	$(check_tools)
+
+lint:
+	$(call need_files,$(DEFAULT_RTL_LISTS) $(RAM_MODELS_LIST))
+	$(call lint_rtl,$(DEFAULT_RTL_LISTS) $(RAM_MODELS_LIST),$(TOP),$(BUILD_DIR)/lint)
+	echo "lint clean"
+
+elab:
+	$(call need_files,$(DEFAULT_RTL_LISTS))
+	$(call elab_rtl,$(DEFAULT_RTL_LISTS),$(TOP),$(BUILD_DIR)/elab/elab.log)
+	echo "elaboration clean"
+
+tables-check:
+	$(TABLES_CHECK)
+
+model:
+	$(MAKE) -C $(MODEL_DIR)
+
+# Top-level testbench, built once for each configuration
+$(BUILD_DIR)/sim/%/build.ok: $(SIM_SOURCES) $(BUILD_DIR)/sim/%/build.key
+	rm -f $@
+	mkdir -p $(@D)
+	$(call need_files,$(call cfg_list,$*) $(UNITS_LIST) $(RAM_MODELS_LIST) $(CHECKERS_LIST) $(TB_LIST))
+	printf -- '-f %s\n' $(call cfg_list,$*) $(UNITS_LIST) $(RAM_MODELS_LIST) $(CHECKERS_LIST) \
+	  $(TB_LIST) > $(@D)/files.f
+	$(call sim_compile,$(@D),$(@D)/files.f,$(TB_TOP))
+	touch $@
+
+sim-build: $(SIM_DIR)/build.ok
+
+sim: sim-build
+	$(MAKE) sim-run
+
+sim-run:
+	[ -f $(SIM_DIR)/build.ok ] || { echo "no testbench build for CFG=$(CFG), see $(SIM_DIR)/build.log"; exit 1; }
+	$(call sim_execute,$(SIM_DIR),$(SIM_DIR)/files.f,$(TB_TOP),$(SEED),+test=$(TEST) +seed=$(SEED) $(PLUSARGS),$(SIM_LOG)); \
+	  rc=$$?; $(call judge_log,$(SIM_LOG),$$rc,$(SIM_ERROR_PATTERN),$(strip $(CFG) $(TEST) $(SEED) $(PLUSARGS)))
+
+# The same testbench with coverage
+$(BUILD_DIR)/cov/%/build.ok: $(SIM_SOURCES) $(BUILD_DIR)/cov/%/build.key
+	rm -f $@
+	mkdir -p $(@D)
+	$(call need_files,$(call cfg_list,$*) $(UNITS_LIST) $(RAM_MODELS_LIST) $(CHECKERS_LIST) $(TB_LIST))
+	printf -- '-f %s\n' $(call cfg_list,$*) $(UNITS_LIST) $(RAM_MODELS_LIST) $(CHECKERS_LIST) \
+	  $(TB_LIST) > $(@D)/files.f
+	$(call cov_compile,$(@D),$(@D)/files.f,$(TB_TOP))
+	touch $@
+
+sim-cov: $(COV_DIR)/build.ok
+	$(call cov_execute,$(COV_DIR),$(TB_TOP),$(SEED),+test=$(TEST) +seed=$(SEED) $(PLUSARGS),$(COV_LOG)); \
+	  rc=$$?; $(call judge_log,$(COV_LOG),$$rc,$(COV_ERROR_PATTERN),$(strip $(CFG) $(TEST) $(SEED) $(PLUSARGS)))
+
+# Unit testbenches, each with its own file list
+$(BUILD_DIR)/unit/%/build.ok: $(SIM_SOURCES) $(BUILD_DIR)/unit/%/build.key
+	[ -n "$(FLIST)" ] || { echo "FLIST is not set"; exit 1; }
+	rm -f $@
+	mkdir -p $(@D)
+	$(call need_files,$(FLIST) $(RAM_MODELS_LIST))
+	printf -- '-f %s\n' $(RAM_MODELS_LIST) $(FLIST) > $(@D)/files.f
+	$(call sim_compile,$(@D),$(@D)/files.f,$*)
+	touch $@
+
+unit-build: $(UNIT_DIR)/build.ok
+
+unit: unit-build
+	$(MAKE) unit-run
+
+unit-run:
+	[ -n "$(TB)" ] || { echo "TB is not set"; exit 1; }
+	[ -f $(UNIT_DIR)/build.ok ] || { echo "no build of $(TB), see $(UNIT_DIR)/build.log"; exit 1; }
+	$(call sim_execute,$(UNIT_DIR),$(UNIT_DIR)/files.f,$(TB),$(SEED),+seed=$(SEED) $(PLUSARGS),$(UNIT_LOG)); \
+	  rc=$$?; $(call judge_log,$(UNIT_LOG),$$rc,$(SIM_ERROR_PATTERN),$(strip $(TB) $(SEED) $(PLUSARGS)))
+
+# Synthesis and equivalence of the default build
+synth:
+	$(call need_files,$(DEFAULT_RTL_LISTS) $(SYN_SDC))
+	$(call synth_run,$(TOP),$(DEFAULT_RTL_LISTS),$(SYN_SDC),$(BUILD_DIR)/syn)
+
+equiv: synth
+	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn)
+
+# Test runner
+# Every check becomes an item file (label, command, known flag, time limit)
+# under build/test/items. A second make runs them in parallel, builds first,
+# and the summary counts the results.
+TEST_DIR := $(BUILD_DIR)/test
+ITEM_DIR := $(TEST_DIR)/items
+RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory
+
+test: ITEM_GROUPS := checks
+ci: ITEM_GROUPS := static checks
+
+define write_items
+item() { printf '%s\n%s\n%s\n%s\n' "$$2" "$$3" "$$4" "$$5" > $(ITEM_DIR)/$$1.item; }; \
+clean_list() { sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $$//' -e '/^$$/d' "$$1"; }; \
+run_limit=$$(( $(TEST_TIMEOUT) + 60 )); \
+build_limit=$$(( $(BUILD_TIMEOUT) + 60 )); \
+if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
+  item 09-tools "tools-check" "$(RUN_MAKE) tools-check" "" 60; \
+  item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
+  item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
+fi; \
+item 12-tables "tables-check" "$(RUN_MAKE) tables-check" "" $$build_limit; \
+item 13-model "model self-tests" "$(RUN_MAKE) -C $(MODEL_DIR) check" "" $$build_limit; \
+known_lines=""; \
+if [ -f $(KNOWN_ISSUES) ]; then known_lines=$$(clean_list $(KNOWN_ISSUES)); fi; \
+cfgs=""; \
+if [ -f $(TOP_TESTS) ]; then \
+  number=0; \
+  while read -r cfg test seed plusargs; do \
+    number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
+    known=""; \
+    if [ -n "$$known_lines" ] && grep -qxF "$$cfg $$test $$seed$${plusargs:+ $$plusargs}" <<< "$$known_lines"; then known=known; fi; \
+    item 30-top-$$tag "top $$cfg $$test $$seed$${plusargs:+ $$plusargs}" \
+      "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" "$$known" $$run_limit; \
+    cfgs="$$cfgs $$cfg"; \
+  done < <(clean_list $(TOP_TESTS)); \
+else \
+  item 19-top-list "top-level test list" "echo missing file $(TOP_TESTS); exit 1" "" 10; \
+fi; \
+if [ -n "$$known_lines" ]; then \
+  number=0; \
+  while read -r cfg test seed plusargs; do \
+    number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
+    if [ -f $(TOP_TESTS) ] && clean_list $(TOP_TESTS) | grep -qxF "$$cfg $$test $$seed$${plusargs:+ $$plusargs}"; then continue; fi; \
+    item 31-known-$$tag "top $$cfg $$test $$seed$${plusargs:+ $$plusargs}" \
+      "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" known $$run_limit; \
+    cfgs="$$cfgs $$cfg"; \
+  done <<< "$$known_lines"; \
+fi; \
+for cfg in $$(tr ' ' '\n' <<< "$$cfgs" | sort -u); do \
+  item 00-build-$$cfg "build $$cfg" "$(RUN_MAKE) sim-build CFG=$$cfg" "" $$build_limit; \
+done; \
+if [ -f $(UNIT_TESTS) ]; then \
+  number=0; \
+  while read -r bench list seed plusargs; do \
+    number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
+    item 01-build-unit-$$bench "build unit $$bench" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
+    item 20-unit-$$tag "unit $$bench $$seed$${plusargs:+ $$plusargs}" \
+      "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+  done < <(clean_list $(UNIT_TESTS)); \
+else \
+  item 18-unit-list "unit test list" "echo missing file $(UNIT_TESTS); exit 1" "" 10; \
+fi
+endef
+
+test ci:
+	rm -rf $(TEST_DIR)
+	mkdir -p $(ITEM_DIR)
+	$(write_items)
+	echo "running $$(ls $(ITEM_DIR) | wc -l) items on $(JOBS) jobs"
+	$(RUN_MAKE) -k -j$(JOBS) run-items || true
+	$(RUN_MAKE) summary
+
+ITEM_IDS := $(sort $(basename $(notdir $(wildcard $(ITEM_DIR)/*.item))))
+BUILD_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 0%,$(ITEM_IDS)))
+RUN_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 2% 3%,$(ITEM_IDS)))
+
+run-items: $(patsubst %,$(TEST_DIR)/%.res,$(ITEM_IDS))
+
+$(RUN_RESULTS): $(BUILD_RESULTS)
+
+$(TEST_DIR)/%.res:
+	label=$$(sed -n 1p $(ITEM_DIR)/$*.item); \
+	command=$$(sed -n 2p $(ITEM_DIR)/$*.item); \
+	known=$$(sed -n 3p $(ITEM_DIR)/$*.item); \
+	limit=$$(sed -n 4p $(ITEM_DIR)/$*.item); \
+	start=$$(date +%s); \
+	timeout -k 30 $$limit bash -c "$$command" > $(TEST_DIR)/$*.log 2>&1; \
+	rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ]; then verdict=PASS; note=""; \
+	elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict=FAIL; note=", time-out"; \
+	else verdict=FAIL; note=", exit status $$rc"; fi; \
+	if [ "$$known" = known ]; then echo "KNOWN $$label ($$verdict$$note, $$seconds s)"; \
+	else echo "$$verdict $$label ($$seconds s$$note)"; fi; \
+	echo "$$verdict $$known" > $@
+
+summary:
+	passed=0; failed=0; known_passed=0; known_failed=0; \
+	for item in $(ITEM_DIR)/*.item; do \
+	  id=$$(basename $$item .item); \
+	  label=$$(sed -n 1p $$item); \
+	  known=$$(sed -n 3p $$item); \
+	  verdict=FAIL; \
+	  if [ -f $(TEST_DIR)/$$id.res ]; then verdict=$$(cut -d' ' -f1 $(TEST_DIR)/$$id.res); \
+	  else echo "FAIL $$label (no result)"; fi; \
+	  if [ "$$known" = known ]; then \
+	    if [ $$verdict = PASS ]; then known_passed=$$((known_passed + 1)); else known_failed=$$((known_failed + 1)); fi; \
+	  elif [ $$verdict = PASS ]; then passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "---- $$label, last lines of $(TEST_DIR)/$$id.log"; \
+	    tail -n 15 $(TEST_DIR)/$$id.log 2>/dev/null | sed 's/^/    /'; \
+	  fi; \
+	done; \
+	if [ $$((known_passed + known_failed)) -gt 0 ]; then \
+	  echo "known issues: $$known_passed of $$((known_passed + known_failed)) now pass"; \
+	fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD_DIR)
