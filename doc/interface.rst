@@ -85,7 +85,7 @@ A failed sector is reported like any other, with converged low. The output waits
 Registers
 ---------
 
-The registers are 32 bits wide at word addresses. PREADY is always high outside reset. Reads of an unmapped address return zero with PSLVERR. A write to an unmapped address, to a read-only register, or of an illegal value is refused with PSLVERR and changes nothing. Bytes whose PSTRB bit is low keep their value, and the merged word is checked for legality.
+The registers are 32 bits wide at word addresses. PREADY is always high outside reset. Reads of an unmapped or unaligned address (PADDR bits 1 and 0 not zero) return zero with PSLVERR. A write to an unmapped address, to a read-only register, or of an illegal value is refused with PSLVERR and changes nothing. Bytes whose PSTRB bit is low keep their value, and the merged word is checked for legality.
 
 =======  ==================  ======  ==========  ===============================================
 offset   name                access  reset       fields

@@ -1,0 +1,201 @@
+// APB4 register file without wait states. A write is merged with the held
+// value under PSTRB and checked before it is stored, and a refused access
+// answers with PSLVERR and changes nothing. The three counters count status
+// beats, and a clear that meets an increment leaves them at one.
+module brd_out_regs
+  import brd_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          apb_psel,
+    input  logic                          apb_penable,
+    input  logic                          apb_pwrite,
+    input  logic         [          11:0] apb_paddr,
+    input  logic         [          31:0] apb_pwdata,
+    input  logic         [           3:0] apb_pstrb,
+    // Protection types are accepted and ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [           2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [          31:0] apb_prdata,
+    output logic                          apb_pready,
+    output logic                          apb_pslverr,
+    input  logic                          decode_active,
+    input  logic                          output_active,
+    input  logic         [NUM_CH_BUF-1:0] buffer_busy,
+    input  logic                          status_done,
+    input  logic                          status_failed,
+    input  logic                          status_length_error,
+    output decode_regs_t                  out_term_regs
+);
+
+  localparam int INDEX_W = 10;
+  localparam int LIMIT_W = 5;
+  localparam logic [31:0] ID_VALUE = 32'h4252_4430;
+
+  typedef enum logic [INDEX_W-1:0] {
+    REG_ID = 10'h000,
+    REG_CTRL = 10'h001,
+    REG_OFFSET = 10'h002,
+    REG_LIMIT = 10'h003,
+    REG_RETRY_OFFSET = 10'h004,
+    REG_RETRY_LIMIT = 10'h005,
+    REG_STATUS = 10'h006,
+    REG_SECTOR_COUNT = 10'h007,
+    REG_FAILURE_COUNT = 10'h008,
+    REG_LENGTH_ERROR_COUNT = 10'h009
+  } reg_index_t;
+
+  localparam int CTRL_RETRY_EN = 0;
+  localparam int CTRL_CLEAR = 1;
+  localparam int STATUS_DECODING = 0;
+  localparam int STATUS_OUTPUT = 1;
+  localparam int STATUS_BUSY_LSB = 8;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Held values
+  logic retry_enable;
+  msg_t offset;
+  iter_t limit;
+  msg_t retry_offset;
+  iter_t retry_limit;
+  count_t sector_count;
+  count_t failure_count;
+  count_t length_error_count;
+
+  logic access;
+  logic aligned;
+  reg_index_t index;
+  logic mapped;
+  logic writable;
+  logic [31:0] held_word;
+  logic [31:0] merged_word;
+  logic merged_legal;
+  logic write_accept;
+  logic counter_clear;
+  logic [31:0] read_word;
+  logic [31:0] status_word;
+
+  assign access  = apb_psel && apb_penable;
+  assign aligned = apb_paddr[1:0] == 2'b00;
+  assign index   = reg_index_t'(apb_paddr[11:2]);
+
+  always_comb begin
+    status_word = '0;
+    status_word[STATUS_DECODING] = decode_active;
+    status_word[STATUS_OUTPUT] = output_active;
+    status_word[STATUS_BUSY_LSB+:NUM_CH_BUF] = buffer_busy;
+  end
+
+  // Decode and held value of the addressed register
+  always_comb begin
+    mapped = aligned;
+    writable = 1'b0;
+    read_word = '0;
+    case (index)
+      REG_ID: read_word = ID_VALUE;
+      REG_CTRL: begin
+        writable = 1'b1;
+        read_word[CTRL_RETRY_EN] = retry_enable;
+      end
+      REG_OFFSET: begin
+        writable  = 1'b1;
+        read_word = 32'(offset);
+      end
+      REG_LIMIT: begin
+        writable  = 1'b1;
+        read_word = 32'(limit);
+      end
+      REG_RETRY_OFFSET: begin
+        writable  = 1'b1;
+        read_word = 32'(retry_offset);
+      end
+      REG_RETRY_LIMIT: begin
+        writable  = 1'b1;
+        read_word = 32'(retry_limit);
+      end
+      REG_STATUS: read_word = status_word;
+      REG_SECTOR_COUNT: read_word = sector_count;
+      REG_FAILURE_COUNT: read_word = failure_count;
+      REG_LENGTH_ERROR_COUNT: read_word = length_error_count;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  assign held_word = read_word;
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      merged_word[8*byte_index+:8] = apb_pstrb[byte_index] ? apb_pwdata[8*byte_index+:8] :
+          held_word[8*byte_index+:8];
+    end
+  end
+
+  // Legal values
+  always_comb begin
+    case (index)
+      REG_CTRL: merged_legal = merged_word[31:CTRL_CLEAR+1] == '0;
+      REG_OFFSET, REG_RETRY_OFFSET: merged_legal = merged_word[31:W_M] == '0;
+      REG_LIMIT, REG_RETRY_LIMIT:
+      merged_legal = merged_word[31:LIMIT_W] == '0 && merged_word[LIMIT_W-1:0] != '0;
+      default: merged_legal = 1'b0;
+    endcase
+  end
+
+  assign write_accept = access && apb_pwrite && mapped && writable && merged_legal;
+  assign counter_clear = write_accept && index == REG_CTRL && merged_word[CTRL_CLEAR];
+
+  // Response
+  // PREADY follows the synchronized reset, so an access completes from the
+  // first cycle out of reset.
+  assign apb_pready = rst_n;
+  assign apb_pslverr = access && (!mapped || (apb_pwrite && !(writable && merged_legal)));
+  assign apb_prdata = (access && !apb_pwrite && mapped) ? read_word : '0;
+
+  // Control registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_enable <= 1'b0;
+      offset <= msg_t'(DEFAULT_OFFSET);
+      limit <= iter_t'(DEFAULT_LIMIT);
+      retry_offset <= msg_t'(DEFAULT_RETRY_OFFSET);
+      retry_limit <= iter_t'(DEFAULT_RETRY_LIMIT);
+    end else if (write_accept) begin
+      case (index)
+        REG_CTRL: retry_enable <= merged_word[CTRL_RETRY_EN];
+        REG_OFFSET: offset <= merged_word[W_M-1:0];
+        REG_LIMIT: limit <= merged_word[LIMIT_W-1:0];
+        REG_RETRY_OFFSET: retry_offset <= merged_word[W_M-1:0];
+        REG_RETRY_LIMIT: retry_limit <= merged_word[LIMIT_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sector_count <= '0;
+      failure_count <= '0;
+      length_error_count <= '0;
+    end else if (counter_clear || status_done) begin
+      sector_count <= counter_clear ? count_t'(status_done) : sector_count + 1'b1;
+      if (counter_clear || status_failed) begin
+        failure_count <= counter_clear ? count_t'(status_done && status_failed) :
+            failure_count + 1'b1;
+      end
+      if (counter_clear || status_length_error) begin
+        length_error_count <= counter_clear ? count_t'(status_done && status_length_error) :
+            length_error_count + 1'b1;
+      end
+    end
+  end
+
+  assign out_term_regs.offset = offset;
+  assign out_term_regs.limit = limit;
+  assign out_term_regs.retry_enable = retry_enable;
+  assign out_term_regs.retry_offset = retry_offset;
+  assign out_term_regs.retry_limit = retry_limit;
+
+endmodule
