@@ -32,6 +32,8 @@ APP RAM write (the retire)           T + LAT_LAST_TO_WRITE + j               T +
 retire pointer shows the write       T + LAT_LAST_TO_WRITE + j + 1           T + 30 + j
 ===================================  ======================================  ==============
 
+The finished row state is on ``cnu_mem_state`` with its one-cycle ``cnu_mem_state_valid`` in cycle T + LAT_V2C + 2 (T + 19) and holds there for NB_COLS cycles.
+
 The round trip from the read of a column to its retire, without stalls, is ROUND_TRIP = LAT_LAST_TO_WRITE + NB_COLS - 1 - LAT_CMD_TO_RAM, which is 57 at the default. It must be odd, and at most 61 at the default. brd_top checks both at elaboration. A unit that needs a different latency changes its constant in the package and the round trip is checked again.
 
 Each unit meets its own latencies exactly: brd_mem LAT_CMD_TO_RAM, LAT_ISSUE_DATA and LAT_MEM_WRITE, brd_vnu LAT_VNU_ISSUE and LAT_VNU_RETIRE, brd_cnu LAT_CNU_LAST_TO_NEW (from the V2C list of the last column at its input to the new C2V of column 0 at its output) and the old C2V at LAT_ISSUE_DATA. "On a port in cycle x" means a register updated at the end of cycle x - 1 drives the port during cycle x, except where a row says the data comes straight from a RAM.
