@@ -84,7 +84,7 @@ endef
 # compile fails it. Compiled work stays in the cache folder for later runs.
 # $(1) build folder, $(2) file list, $(3) top
 define sim_compile
-timeout $(BUILD_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
+mkdir -p $(1)/tmp; TMPDIR=$(abspath $(1))/tmp timeout $(BUILD_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
   $(if $(DPI_SOURCES),$(addprefix --c-include ,$(wildcard $(DPI_INCLUDE)))) \
   --top $(3) --cache $(1)/cache -timeout 0 --status $(1)/build.status \
   > $(1)/build.log 2>&1; \
@@ -96,7 +96,7 @@ endef
 # $(1) build folder, $(2) file list, $(3) top, $(4) seed, $(5) plusargs,
 # $(6) log
 define sim_execute
-timeout $(TEST_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
+mkdir -p $(1)/tmp; TMPDIR=$(abspath $(1))/tmp timeout $(TEST_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
   $(if $(DPI_SOURCES),$(addprefix --c-include ,$(wildcard $(DPI_INCLUDE)))) \
   --top $(3) --cache $(1)/cache -timeout $(SIM_TIME_LIMIT) --threads $(SIM_THREADS) \
   --seed $(4) $(if $(filter $(RANDOM_START_PLUSARG),$(5)),--two-state=random:$(4) --two-state-module $(TOP)) \
@@ -168,4 +168,42 @@ cd $$(realpath $(3)) && for job in equiv_ref equiv_words; do \
   rc=$$?; grep -h 'Verdict' $$job.log | tail -n 1; \
   [ $$rc -eq 0 ] || { tail -n 20 $$job.log; echo "equivalence not proved, see $(3)/$$job.log"; exit 1; }; \
 done
+endef
+
+# ---------------------------------------------------------------------------
+# Synthesis summary and layout, used by syn/syn.mk
+# ---------------------------------------------------------------------------
+
+# Figures of one synthesis run, its macros by type and by unit, and the
+# endpoints of its worst paths
+# $(1) synthesis folder
+define synth_summary
+[ -f $(1)/synth.log ] && [ -f $(1)/out/net.v ] || { echo "no synthesis in $(1)"; exit 1; }
+grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' $(1)/synth.log
+grep -E '^Note: \[FLOW-04[0-6]\]' $(1)/synth.log
+grep -E '^ +[0-9]+ +[0-9.]+ +fakeram7_' $(1)/synth.log | awk '{ print "macros " $$3 " " $$1 }'
+grep -oE '^ *fakeram7_[0-9x]+ +\\?u_[a-z]+' $(1)/out/net.v | \
+  awk '{ sub(/^\\/, "", $$2); count[$$1 " in " $$2]++ } END { for (key in count) print "macros " key " " count[key] }' | sort
+grep -E '^Endpoint ' $(1)/synth.log
+endef
+
+# Layout by the stock flow, with the router as its OpenROAD and our netlist
+# in place of the flow's own synthesis. The netlist and SDC are written as the
+# flow's synthesis results and marked old (-o), so make runs none of the
+# flow's synthesis steps. Earlier results are removed first because of that.
+# $(1) flow config, $(2) netlist, $(3) layout SDC, $(4) work folder,
+# $(5) flow target
+define layout_run
+[ -n "$(ROUTER_EXE)" ] || { echo "$(ROUTER) not found"; exit 1; }
+[ -f "$(FLOW_HOME)/Makefile" ] || { echo "FLOW_HOME does not hold the stock flow"; exit 1; }
+rm -rf $(addprefix $(4)/,results logs reports objects flow.log)
+results=$(abspath $(4))/results/asap7/$(TOP)/base; \
+mkdir -p $$results && cp $(2) $$results/1_2_yosys.v && cp $(3) $$results/1_2_yosys.sdc || exit 1; \
+start=$$(date +%s); \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(4) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER_EXE) \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc $(5) > $(4)/flow.log 2>&1; \
+rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
+[ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }
 endef
