@@ -268,6 +268,8 @@ module brd_out
   end
 
   // Stream queue
+  logic queue_head_valid;
+
   assign push_valid = beat_valid_r3 || status_go;
   assign push_data  = status_go ? status_data : beat_data_r3;
 
@@ -280,13 +282,16 @@ module brd_out
       .push_valid(push_valid),
       .push_data (push_data),
       .push_last (status_go),
-      .head_valid(m_axis_tvalid),
+      .head_valid(queue_head_valid),
       .head_data (m_axis_tdata),
       .head_last (m_axis_tlast),
       .head_ready(m_axis_tready)
   );
 
-  assign m_axis_tuser = m_axis_tlast;
+  // The reset also gates the valid, so the port is quiet from the moment
+  // reset is asserted even where the queue flops have not yet seen it.
+  assign m_axis_tvalid = queue_head_valid && rst_n;
+  assign m_axis_tuser  = m_axis_tlast;
 
   // Release and counters
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,0 +1,2 @@
+dv/cfg/brd_cfg_z32_p8_pkg.sv
+dv/cfg/brd_code_z32_c30_pkg.sv

@@ -1,0 +1,3 @@
+// Test configuration Z = 32, P = 8, n_m = 10, W_m = 5
+dv/cfg/brd_cfg_z32_p8_n10_w5_pkg.sv
+dv/cfg/brd_code_z32_c30_pkg.sv
