@@ -45,6 +45,9 @@ FLIST ?=
 TOP_TESTS ?= dv/tests/top.list
 UNIT_TESTS ?= dv/tests/units.list
 KNOWN_ISSUES ?= dv/tests/known_issues.list
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+# Units whose share of the mutant table runs in make test
+MUTANT_UNITS ?= in mem vnu cnu sched term out
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 900
@@ -84,7 +87,7 @@ ifneq ($(filter unit unit-build,$(MAKECMDGOALS)),)
 $(call write_key,$(UNIT_DIR)/build.key,$(UNIT_KEY))
 endif
 
-.PHONY: help tools-check lint elab tables-check model sim sim-build sim-run sim-cov unit unit-build \
+.PHONY: help mutants tools-check lint elab tables-check model sim sim-build sim-run sim-cov unit unit-build \
   unit-run synth equiv test ci run-items summary clean
 
 help:
@@ -100,6 +103,7 @@ help:
 	echo "make ci              lint, elab and test"
 	echo "make synth           synthesis of the default build at the slow corner"
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
+	echo "make mutants         every row of the mutant table against its test"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -208,6 +212,9 @@ synth:
 equiv: synth
 	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn)
 
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
 # Test runner
 # Every check becomes an item file (label, command, known flag, time limit)
 # under build/test/items. A second make runs them in parallel, builds first,
@@ -270,6 +277,16 @@ if [ -f $(UNIT_TESTS) ]; then \
   done < <(clean_list $(UNIT_TESTS)); \
 else \
   item 18-unit-list "unit test list" "echo missing file $(UNIT_TESTS); exit 1" "" 10; \
+fi; \
+if [ -f $(MUTANT_TABLE) ]; then \
+  while IFS=$$'\t' read -r id unit rest; do \
+    case "$$id" in ''|id|\#*) continue;; esac; \
+    if [[ " $(MUTANT_UNITS) " != *" $$unit "* ]]; then continue; fi; \
+    item 40-mutant-$$(printf '%03d' $$id) "mutant $$id ($$unit)" \
+      "python3 scripts/mutants.py run --ids $$id --jobs 1" "" $$(( $$run_limit + $$build_limit )); \
+  done < $(MUTANT_TABLE); \
+else \
+  item 39-mutant-table "mutant table" "echo missing file $(MUTANT_TABLE); exit 1" "" 10; \
 fi
 endef
 
@@ -283,7 +300,7 @@ test ci:
 
 ITEM_IDS := $(sort $(basename $(notdir $(wildcard $(ITEM_DIR)/*.item))))
 BUILD_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 0%,$(ITEM_IDS)))
-RUN_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 2% 3%,$(ITEM_IDS)))
+RUN_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 2% 3% 4%,$(ITEM_IDS)))
 
 run-items: $(patsubst %,$(TEST_DIR)/%.res,$(ITEM_IDS))
 

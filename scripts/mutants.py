@@ -16,7 +16,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "cfg", "test", "seed"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "cfg", "test", "seed", "plusargs"]
 
 UNITS = ["in", "mem", "vnu", "cnu", "sched", "term", "out"]
 
@@ -137,7 +137,7 @@ def draw(args):
     for unit, kind, path, number, old, new in added:
         rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
                      "old": old.strip(), "new": new.strip(), "cfg": args.cfg, "test": args.test,
-                     "seed": args.test_seed})
+                     "seed": args.test_seed, "plusargs": "+start_random"})
         next_id += 1
     write_table(rows)
     print(f"drew {len(added)} rows into {os.path.relpath(TABLE, ROOT)}")
@@ -179,7 +179,7 @@ def run_one(row, timeout):
         with open(log, "w") as handle:
             result = subprocess.run(
                 ["make", "--no-print-directory", "sim", f"CFG={row['cfg']}",
-                 f"TEST={row['test']}", f"SEED={row['seed']}", "PLUSARGS=+start_random",
+                 f"TEST={row['test']}", f"SEED={row['seed']}", f"PLUSARGS={row.get('plusargs') or '+start_random'}",
                  f"UNITS_LIST={target}/brd_units.f", f"BUILD_DIR={target}/build"],
                 cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -189,6 +189,8 @@ def run_one(row, timeout):
     seconds = time.time() - started
     if "testbench build failed" in text:
         return f"FAIL {name}: does not build"
+    if "time-out after" in text:
+        return f"FAIL {name}: wall-clock time-out, which is no kill"
     if result.returncode != 0:
         return f"PASS {name}: killed by {row['cfg']} {row['test']} {row['seed']} in {seconds:.0f} s"
     return f"FAIL {name}: survived {row['cfg']} {row['test']} {row['seed']}"
