@@ -74,7 +74,7 @@ SIM_DIR = $(BUILD_DIR)/sim/$(CFG)
 SIM_LOG = $(SIM_DIR)/$(TEST)_$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
 COV_DIR = $(BUILD_DIR)/cov/$(CFG)
 COV_LOG = $(COV_DIR)/$(TEST)_$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
-UNIT_DIR = $(BUILD_DIR)/unit/$(TB)
+UNIT_DIR = $(BUILD_DIR)/unit/$(TB)/$(basename $(notdir $(FLIST)))
 UNIT_LOG = $(UNIT_DIR)/$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
 
 ifneq ($(filter sim sim-build,$(MAKECMDGOALS)),)
@@ -190,7 +190,7 @@ $(BUILD_DIR)/unit/%/build.ok: $(SIM_SOURCES) $(BUILD_DIR)/unit/%/build.key
 	mkdir -p $(@D)
 	$(call need_files,$(FLIST) $(RAM_MODELS_LIST))
 	printf -- '-f %s\n' $(RAM_MODELS_LIST) $(FLIST) > $(@D)/files.f
-	$(call sim_compile,$(@D),$(@D)/files.f,$*)
+	$(call sim_compile,$(@D),$(@D)/files.f,$(TB))
 	touch $@
 
 unit-build: $(UNIT_DIR)/build.ok
@@ -198,6 +198,8 @@ unit-build: $(UNIT_DIR)/build.ok
 unit: unit-build
 	$(MAKE) unit-run
 
+# A random start state goes to the unit under test, named by its bench
+unit-run: TOP = $(patsubst %_tb,%,$(TB))
 unit-run:
 	[ -n "$(TB)" ] || { echo "TB is not set"; exit 1; }
 	[ -f $(UNIT_DIR)/build.ok ] || { echo "no build of $(TB), see $(UNIT_DIR)/build.log"; exit 1; }
@@ -271,7 +273,7 @@ if [ -f $(UNIT_TESTS) ]; then \
   number=0; \
   while read -r bench list seed plusargs; do \
     number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
-    item 01-build-unit-$$bench "build unit $$bench" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
+    item 01-build-unit-$$bench-$$(basename $$list .f) "build unit $$bench $$list" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
     item 20-unit-$$tag "unit $$bench $$seed$${plusargs:+ $$plusargs}" \
       "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
   done < <(clean_list $(UNIT_TESTS)); \

@@ -73,7 +73,8 @@ signal                       from        to          meaning
 sched_cmd_valid, sched_cmd   brd_sched   mem, cnu    issue command (cycle t)
 mem_in_rd_*                  brd_mem     brd_in      channel read: valid, buffer, per-bank enable and address (t+1)
 in_mem_rd_data               brd_in      brd_mem     ch_sym_t of each of the 16 banks, the cycle after the read
-mem_vnu_valid, _cmd, _app    brd_mem     brd_vnu     rotated APP words of the lanes, with the command (t+6)
+mem_vnu_valid, _cmd, _app    brd_mem     brd_vnu     rotated APP words of the lanes, with the command (t+6); for a
+                                                     channel_src command the channel symbol as A(x) = R(x XOR z)
 mem_vnu_ch_hd                brd_mem     brd_vnu     channel hard decision of each lane, used when channel_src
 mem_cnu_state_valid, _state  brd_mem     brd_cnu     stored row state of the group, straight from the RAM (t+2)
 cnu_vnu_old_valid, _old      brd_cnu     brd_vnu     old C2V of each lane (t+6), zero in the first iteration

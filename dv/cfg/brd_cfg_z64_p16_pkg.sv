@@ -1,0 +1,11 @@
+// Test configuration Z = 64, P = 16
+// Every configuration defines brd_cfg_pkg, so the file name differs from it.
+/* verilator lint_off DECLFILENAME */
+package brd_cfg_pkg;
+  localparam int CFG_Z = 64;
+  localparam int CFG_P = 16;
+  localparam int CFG_NB_COLS = 30;
+  localparam int CFG_N_M = 6;
+  localparam int CFG_W_M = 6;
+endpackage
+/* verilator lint_on DECLFILENAME */

@@ -1,0 +1,3 @@
+// brd_cnu testbench at configuration z32_p8_n10_w5
+-f dv/cfg/z32_p8_n10_w5.f
+-f dv/unit/cnu/sources.f
