@@ -58,7 +58,8 @@ include tools/flow.mk
 # Testbench sources, for rebuilds
 SOURCE_DIRS := $(sort rtl dv $(dir $(DEFAULT_CFG_LIST) $(UNITS_LIST) $(TB_LIST) $(CHECKERS_LIST) $(FLIST)))
 SIM_SOURCES := $(sort $(shell find $(SOURCE_DIRS) -type f \( -name '*.sv' -o -name '*.svh' \
-  -o -name '*.v' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) 2>/dev/null)) Makefile tools/flow.mk
+  -o -name '*.v' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) -not -name study.c 2>/dev/null)) \
+  Makefile tools/flow.mk
 
 plusargs_tag = $(if $(strip $(1)),_$(shell printf '%s' '$(strip $(1))' | md5sum | cut -c1-8))
 
@@ -87,7 +88,7 @@ ifneq ($(filter unit unit-build,$(MAKECMDGOALS)),)
 $(call write_key,$(UNIT_DIR)/build.key,$(UNIT_KEY))
 endif
 
-.PHONY: help mutants tools-check lint elab tables-check model sim sim-build sim-run sim-cov unit unit-build \
+.PHONY: help mutants wordlength fer tools-check lint elab tables-check model sim sim-build sim-run sim-cov unit unit-build \
   unit-run synth equiv test ci run-items summary clean
 
 help:
@@ -104,6 +105,8 @@ help:
 	echo "make synth           synthesis of the default build at the slow corner"
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
 	echo "make mutants         every row of the mutant table against its test"
+	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
+	echo "make fer             sector failure rate of the fixed and float models"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -216,6 +219,15 @@ equiv: synth
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# Studies of the fixed-point model against the float model, outside CI
+include dv/model/study.mk
+
+wordlength:
+	python3 scripts/wordlength.py
+
+fer:
+	python3 scripts/fer.py
 
 # Test runner
 # Every check becomes an item file (label, command, known flag, time limit)

@@ -92,7 +92,7 @@ offset   name                access  reset       fields
 =======  ==================  ======  ==========  ===============================================
 0x000    ID                  RO      0x42524430  block identifier
 0x004    CTRL                RW      0x0         bit 0 RETRY_EN, bit 1 CLEAR (write 1 to clear the three counters, reads 0), other bits must be 0
-0x008    OFFSET              RW      2           bits W_M-1:0 offset added to the fill value, other bits must be 0
+0x008    OFFSET              RW      0           bits W_M-1:0 offset added to the fill value, other bits must be 0
 0x00C    LIMIT               RW      20          bits 4:0 iteration limit, 1 to 31
 0x010    RETRY_OFFSET        RW      1           bits W_M-1:0 offset of the retry attempt
 0x014    RETRY_LIMIT         RW      20          bits 4:0 iteration limit of the retry, 1 to 31

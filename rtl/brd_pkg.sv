@@ -170,7 +170,7 @@ package brd_pkg;
     iter_t retry_limit;
   } decode_regs_t;
 
-  localparam int DEFAULT_OFFSET = 2;
+  localparam int DEFAULT_OFFSET = 0;
   localparam int DEFAULT_LIMIT = 20;
   localparam int DEFAULT_RETRY_OFFSET = 1;
   localparam int DEFAULT_RETRY_LIMIT = 20;

@@ -24,7 +24,7 @@
 /* Reset values */
 #define BRD_ID_RESET 0x42524430u
 #define BRD_CTRL_RESET 0x0u
-#define BRD_OFFSET_RESET 2u
+#define BRD_OFFSET_RESET 0u
 #define BRD_LIMIT_RESET 20u
 #define BRD_RETRY_OFFSET_RESET 1u
 #define BRD_RETRY_LIMIT_RESET 20u

@@ -104,7 +104,7 @@ static void usage(void) {
       "  --p N               lanes, accepted for completeness (16)\n"
       "  --nm N              V2C list length n_m (6)\n"
       "  --wm N              message width W_m (6)\n"
-      "  --offset N          fill offset (2)\n"
+      "  --offset N          fill offset (0)\n"
       "  --limit N           iteration limit (20)\n"
       "  --retry             enable the retry attempt\n"
       "  --retry-offset N    fill offset of the retry (1)\n"

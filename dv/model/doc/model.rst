@@ -54,7 +54,7 @@ option                 default                      meaning
 ``--p N``              16                           lanes, checked to divide Z
 ``--nm N``             6                            list length n_m
 ``--wm N``             6                            message width W_m
-``--offset N``         2                            fill offset
+``--offset N``         0                            fill offset
 ``--limit N``          20                           iteration limit
 ``--retry``            off                          enable the retry attempt
 ``--retry-offset N``   1                            fill offset of the retry

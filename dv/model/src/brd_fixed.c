@@ -134,7 +134,7 @@ int brd_cfg_set(brd_cfg_t *cfg, int p, int n_m, int w_m) {
 }
 
 void brd_regs_default(brd_regs_t *regs) {
-  regs->offset = 2;
+  regs->offset = 0;
   regs->limit = 20;
   regs->retry_enable = 0;
   regs->retry_offset = 1;

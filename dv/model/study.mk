@@ -1,0 +1,30 @@
+# Study driver of the reference model, for the word-length and error-rate runs.
+# Paths are relative to the repository root, so the fragment works included
+# from the top-level Makefile or on its own with make -f dv/model/study.mk.
+
+STUDY_MODEL_DIR ?= dv/model
+STUDY_BUILD_DIR ?= $(or $(BUILD_DIR),build)/study
+STUDY_CC ?= gcc
+STUDY_CFLAGS ?= -std=c11 -O2 -Wall -Wextra -Wpedantic
+STUDY_LDLIBS ?= -lm -lpthread
+
+# Channel code needs exact rounding, as in the model's own build
+STUDY_ALL_CFLAGS = $(STUDY_CFLAGS) -ffp-contract=off -I$(STUDY_MODEL_DIR)/include
+
+# The DPI entry points are left out, the driver calls the library directly
+STUDY_SOURCES := $(filter-out $(STUDY_MODEL_DIR)/src/brd_dpi%,$(sort $(wildcard $(STUDY_MODEL_DIR)/src/*.c)))
+STUDY_HEADERS := $(sort $(wildcard $(STUDY_MODEL_DIR)/include/*.h))
+STUDY_OBJECTS := $(patsubst $(STUDY_MODEL_DIR)/src/%.c,$(STUDY_BUILD_DIR)/obj/%.o,$(STUDY_SOURCES))
+STUDY_DRIVER := $(STUDY_BUILD_DIR)/brd_study
+
+.PHONY: study-driver
+
+study-driver: $(STUDY_DRIVER)
+
+$(STUDY_BUILD_DIR)/obj/%.o: $(STUDY_MODEL_DIR)/src/%.c $(STUDY_HEADERS)
+	mkdir -p $(@D)
+	$(STUDY_CC) $(STUDY_ALL_CFLAGS) -c $< -o $@
+
+$(STUDY_DRIVER): $(STUDY_MODEL_DIR)/study.c $(STUDY_OBJECTS) $(STUDY_HEADERS)
+	mkdir -p $(@D)
+	$(STUDY_CC) $(STUDY_ALL_CFLAGS) $(STUDY_MODEL_DIR)/study.c $(STUDY_OBJECTS) -o $@ $(STUDY_LDLIBS)
