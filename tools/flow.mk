@@ -207,3 +207,60 @@ env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(4) -f $(FLOW_HOME)/Makefile
 rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
 [ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }
 endef
+
+# Stage times, router DRC, open nets and the worst setup and hold endpoints
+# at each corner of one layout. Fails on a DRC violation, an open net or a
+# violated check, and when any of these figures is missing.
+# $(1) work folder
+define layout_summary
+logs=$(1)/logs/asap7/$(TOP)/base; \
+[ -f $$logs/6_report.log ] && [ -f $$logs/5_2_route.log ] || { echo "no final report in $$logs"; exit 1; }; \
+awk '/^Log +Elapsed/ { block = ""; next } { block = block $$0 "\n" } /^Total +[0-9]+ +[0-9]+ *$$/ { printf "%s", block; exit }' $(1)/flow.log; \
+drc=$$(grep -h 'DRT-0199' $$logs/5_2_route.log | tail -n 1 | grep -oE '[0-9]+\.?$$' | tr -d .); \
+open=$$(grep -h '^signoff nets' $$logs/6_report.log | awk '{ print $$NF }'); \
+echo "router DRC violations $${drc:-missing}"; \
+grep -h 'ANT-000[12]' $$logs/5_2_route.log | tail -n 2; \
+grep -h '^signoff nets' $$logs/6_report.log; \
+awk '/^signoff corner/ { signoff = 1; print; next } \
+  !signoff { next } \
+  /^(max_delay\/setup|min_delay\/hold) group/ { group = $$NF; take = 0; next } \
+  /^-+$$/ { take = 1; next } \
+  take && NF { print "  worst of " group ": " $$0; take = 0 }' $$logs/6_report.log; \
+violated=$$(sed -n '/^signoff corner/,$$p' $$logs/6_report.log | grep -c 'VIOLATED'); \
+corners=$$(grep -c '^signoff corner' $$logs/6_report.log); \
+if [ "$$drc" != 0 ] || [ "$$open" != 0 ] || [ $$corners -lt 4 ] || [ $$violated -ne 0 ]; then \
+  echo "layout not clean: DRC $${drc:-missing}, open nets $${open:-missing}, $$corners corner reports, $$violated violated endpoints listed"; exit 1; \
+fi; \
+echo "layout clean"
+endef
+
+# ---------------------------------------------------------------------------
+# Coverage build, runs and merge, used by dv/coverage.mk
+# ---------------------------------------------------------------------------
+
+VERILATOR_COVERAGE ?= verilator_coverage
+FLOW_TOOLS += $(VERILATOR_COVERAGE)
+
+# The generated C++ is compiled without optimization. That build takes less
+# than half the time of the optimized one, and the coverage runs are short
+# enough that their slowdown costs less than it saves.
+COV_QUICK_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Verilator build with line, branch and covergroup coverage for make coverage
+# $(1) build folder, $(2) file list, $(3) top
+define cov_compile_quick
+mkdir -p $(1)/dpi
+for source in $(DPI_SOURCES); do \
+  $(C_COMPILER) $(DPI_CFLAGS) -fPIC $(addprefix -I,$(wildcard $(DPI_INCLUDE))) \
+    -I$(VERILATOR_ROOT_DIR)/include/vltstd -c $$source -o $(1)/dpi/$$(basename $$source .c).o || exit 1; \
+done
+timeout $(BUILD_TIMEOUT) $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+  --top-module $(3) -f $(2) $(abspath $(patsubst %.c,$(1)/dpi/%.o,$(notdir $(DPI_SOURCES)))) \
+  -LDFLAGS -lm -MAKEFLAGS '$(COV_QUICK_MAKEFLAGS)' -Mdir $(1)/obj -o $(3) > $(1)/build.log 2>&1 || \
+  { tail -n 30 $(1)/build.log; exit 1; }
+endef
+
+# Merge of the counts of several runs, followed by the output file and then
+# the inputs
+COV_MERGE_COMMAND = $(VERILATOR_COVERAGE) --write
