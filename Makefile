@@ -101,12 +101,15 @@ help:
 	echo "make sim-cov CFG=default TEST=name SEED=n [PLUSARGS=...]   coverage build"
 	echo "make unit TB=top FLIST=list.f SEED=n [PLUSARGS=...]"
 	echo "make test            every check, unit and top-level test, in parallel"
-	echo "make ci              lint, elab and test"
+	echo "make ci              lint, elab, coverage and test"
 	echo "make synth           synthesis of the default build at the slow corner"
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
+	echo "make synth-report    figures of the last synthesis"
+	echo "make pnr             synthesis and layout of Z = 32, P = 8 at both corners"
 	echo "make mutants         every row of the mutant table against its test"
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
 	echo "make fer             sector failure rate of the fixed and float models"
+	echo "make coverage        line, branch and cover-point coverage of the RTL"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -249,6 +252,7 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 09-tools "tools-check" "$(RUN_MAKE) tools-check" "" 60; \
   item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
   item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
+  item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 3 * $$build_limit )); \
 fi; \
 item 12-tables "tables-check" "$(RUN_MAKE) tables-check" "" $$build_limit; \
 item 13-model "model self-tests" "$(RUN_MAKE) -C $(MODEL_DIR) check" "" $$build_limit; \
@@ -362,3 +366,9 @@ summary:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Line and branch coverage, after the definitions it builds on
+include dv/coverage.mk
+
+# Synthesis summary and the layout of the Z = 32, P = 8 configuration
+include syn/syn.mk

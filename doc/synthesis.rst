@@ -1,0 +1,113 @@
+Synthesis and layout
+====================
+
+The shipped build (Z = 304, P = 16) is synthesized at 480 MHz onto the ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C), with the fakeram Liberty files standing in for the macros. Every RAM goes through ``brd_ram_sp``, which tiles an array of more than 4,096 bits over the one macro type that needs the fewest macros and builds a smaller one from flops. Registers keep their source names and polarity, so the equivalence check can pair them one to one. Layout runs on a smaller build (Z = 32, P = 8) through the stock OpenROAD flow. The tools behind each make target, and their versions, are listed in ``tools/README.rst``.
+
+Constraints
+-----------
+
+``syn/brd_top.sdc`` holds the constraints of synthesis, in ps and fF. Every data port gets a maximum and a minimum delay against ``clk``.
+
+=========================  ==========================  =====================================
+constraint                 value                       ports
+=========================  ==========================  =====================================
+clock ``clk``              2,083 ps (480 MHz)          ``clk``
+input delay, maximum       625 ps (30% of the period)  every input but ``clk`` and ``rst_n``
+input delay, minimum       50 ps                       the same
+output delay, maximum      625 ps                      every output
+output delay, minimum      -20 ps                      every output
+driving cell               ``BUFx2_ASAP7_75t_R``       the timed inputs
+load                       2 fF                        every output
+=========================  ==========================  =====================================
+
+The minimum input delay stands for the shortest path from a flop of the neighbouring block, and the minimum output delay for 20 ps of hold time at the receiving flop. A path from an input straight to an output gets the remaining 40% of the period. The APB response is such a path, because the port has no wait states and ``apb_prdata`` and ``apb_pslverr`` follow ``apb_paddr`` in the access cycle.
+
+``rst_n`` gets no delay in synthesis. It feeds only the two flops of ``brd_rst_sync``, and an untimed input tells synthesis to leave the gates in front of a synchronizer alone. Before placement we time the data pins only, because the reset tree behind the synchronizer is not yet buffered. The layout constraints (``syn/pnr/brd_top.sdc``) read the same file and add the delays of ``rst_n`` into the two synchronizer flops. The recovery and removal checks of the reset tree are reported at every stage of the layout. There are no false paths and no multicycle paths.
+
+Results at the shipped size
+---------------------------
+
+``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it.
+
+=================================================  ============================  ====================
+figure                                             value                         make target
+=================================================  ============================  ====================
+worst setup slack, before repair                   -206.5 ps                     ``make synth``
+total negative slack, before repair                -1,065.6 ps                   ``make synth``
+worst setup slack, estimate after layout repair    +4 ps                         ``make synth``
+cells                                              1,083,777                     ``make synth``
+registers                                          178,824                       ``make synth``
+area                                               806,881 um2                   ``make synth``
+area of the macros                                 661,919 um2                   ``make synth-report``
+fakeram7_256x256                                   208                           ``make synth-report``
+fakeram7_64x256                                    59                            ``make synth-report``
+run time                                           274 s of CPU, 4.4 GB          ``make synth``
+=================================================  ============================  ====================
+
+The run took six minutes of wall time on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
+
+=========  ============================  =========================================================  =========
+unit       array                         organization                                               macros
+=========  ============================  =========================================================  =========
+brd_in     channel buffers               3 buffers x 16 banks of 570 x 94 bits, 3 macros each       144 fakeram7_256x256
+brd_mem    APP                           16 lanes x 2 sub-banks of 285 x 128 bits, 2 macros each    64 fakeram7_256x256
+brd_mem    row state                     16 lanes of 57 x 454 bits, 2 macros each                   32 fakeram7_64x256
+brd_vnu    extrinsic buffer              3 banks of 30 x 2,112 bits, 9 macros each                  27 fakeram7_64x256
+=========  ============================  =========================================================  =========
+
+=========  =========
+unit       registers
+=========  =========
+brd_cnu    59,344
+brd_vnu    44,328
+brd_out    34,623
+brd_mem    22,079
+brd_term   17,850
+brd_in     412
+brd_sched  186
+=========  =========
+
+Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes.
+
+The APP words lost their stored hard decision and are 128 bits wide. A 285-word sub-bank still needs two fakeram7_256x256, which use 28% of their bits. The channel buffers use 27% of theirs and take 50% of the block's area, so they are the first place to look for area.
+
+Paths that miss 480 MHz
+-----------------------
+
+Every path that misses the clock before repair lies in one stage of ``brd_term_load``. The five worst end at ``rise_s9`` and ``fall_s9`` (-206.5, -204.1, -197.5, -146.6 and -144.2 ps) and start at ``rows_pipe[8]``. In stage 8 each of the six symbols of a beat reads its old syndrome value out of the load array of its buffer by row index, which is a 3-way buffer select and a 304-way row select of 4 bits, then XORs the update into it and tests both values for zero. The row decode alone is a 9-bit compare against 304 constants, and the start flops drive up to 64 loads, so the stage holds about 30 levels of logic. At Z = 32 the same stage is short and the layout closes.
+
+The fix does not change the latency. The array read moves into stage 7, indexed by ``rows_pipe[7]``, and is registered as the old value of stage 8. The write of the beat that is in stage 8 in that cycle is forwarded when its buffer and one of its rows match, which is two row compares per symbol, and its clear is forwarded the same way when it is the first beat of a sector. Stage 8 is then left with the XOR and the two zero tests.
+
+The estimate of synthesis puts the block 4 ps inside the clock after repair, so the layout repair alone may close it, but the stage breaks the rule of one add and one compare-select a stage and has to be fixed in the RTL.
+
+Layout at Z = 32, P = 8
+-----------------------
+
+``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk``. The work folder is ``build/pnr``. At this size the build has 438,373 cells, 71,872 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +53.7 ps before repair. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in under half an hour, so we do not split it into units.
+
+The flow reads both ASAP7 corners (WC and BC) at every stage, keeps a halo of 2 um around the macros and sizes the core for 40% utilization, which gives a die of 721.5 um square. The macros take about 70% of the cell area, so the standard cells are spread thinly between them. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``), because without a margin four write-data pins of the row-state macros ended 1.2 ps short at the fast corner once the routed wires were extracted. A hook (``syn/pnr/signoff_report.tcl``) runs after the final report and prints the signal nets that have no wires and the worst setup and hold endpoints at each corner. ``make pnr`` prints these figures and fails on a router DRC violation, an open net or a violated check.
+
+The run with the hold margin reached GDS with every net routed:
+
+=====================================  ==================  ====================
+figure                                 value               make target
+=====================================  ==================  ====================
+signal nets, without wires             534,215, none       ``make pnr``
+router DRC violations                  0                   ``make pnr``
+antenna violations                     0                   ``make pnr``
+worst setup slack, WC                  +65.0 ps            ``make pnr``
+worst setup slack, BC                  +455.2 ps           ``make pnr``
+worst hold slack, WC                   +54.0 ps            ``make pnr``
+worst hold slack, BC                   +1.2 ps             ``make pnr``
+worst recovery slack, WC               +722.6 ps           ``make pnr``
+worst removal slack, BC                +34.9 ps            ``make pnr``
+cell area after layout                 213,418 um2         ``make pnr``
+run time of the layout                 23 minutes          ``make pnr``
+=====================================  ==================  ====================
+
+The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to output described above. It missed by 364 ps after placement and by 10 ps after clock tree synthesis and its repair, and the routed block meets it by 65 ps once the wires are extracted. We would rather not depend on that, so the APB response is a candidate for a register in the setup cycle. The hold slack at BC is thin and sits on the write-data pins of the row-state macros, whose Liberty has one corner only. On a shared 8-core machine clock tree synthesis with its hold repair took 7 of the 23 minutes and detailed routing 4. Synthesis ahead of the layout took about 4 minutes.
+
+What was run
+------------
+
+The figures above come from one ``make synth`` and two ``make pnr`` runs, the first without the hold margin, on the RTL as it stood when this page was written. The layout figures are those of the second run. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.

@@ -1,0 +1,267 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point figures of the RTL from merged coverage counts."""
+
+import argparse
+import fnmatch
+import re
+import shlex
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+UNITS = ("in", "mem", "vnu", "cnu", "sched", "term", "out")
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+FUNCTION_START = re.compile(r"^\s*function\b.*?\b(\w+)\s*\(")
+FUNCTION_END = re.compile(r"^\s*endfunction\b")
+FUNCTION_RANGES = {}
+
+
+class Point:
+    def __init__(self, keys, count):
+        self.file = keys.get("f", "")
+        self.line = int(keys.get("l", "0"))
+        self.column = int(keys.get("n", "0"))
+        self.kind = keys.get("t", "")
+        self.comment = keys.get("o", "")
+        self.span = parse_span(keys.get("S", ""))
+        self.count = count
+
+    def key(self):
+        return (self.file, self.line, self.column, self.kind, self.comment)
+
+    def lines(self):
+        return self.span if self.span else [self.line]
+
+
+def parse_span(text):
+    lines = []
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(path):
+    """Counts of one coverage file, summed over instances."""
+    points = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                sys.exit(f"{path}:{number}: line not understood: {text[:80]!r}")
+            keys = {}
+            for field in match.group(1).split("\x01"):
+                if field:
+                    name, _, value = field.partition("\x02")
+                    keys[name] = value
+            point = Point(keys, int(match.group(2)))
+            known = points.get(point.key())
+            if known:
+                known.count += point.count
+            else:
+                points[point.key()] = point
+    return list(points.values())
+
+
+class Exclusion:
+    def __init__(self, where, text, reason, origin):
+        self.files = where
+        self.origin = origin
+        self.reason = reason
+        self.regex = None
+        self.function = None
+        self.first = self.last = None
+        self.arm = None
+        if "@" in text and not text.endswith("/"):
+            text, _, self.arm = text.rpartition("@")
+        if text.startswith("/") and text.endswith("/") and len(text) > 2:
+            self.regex = re.compile(text[1:-1])
+        elif text.startswith("function:"):
+            self.function = text.partition(":")[2]
+        elif text != "*":
+            first, _, last = text.partition("-")
+            if not first.isdigit() or (last and not last.isdigit()):
+                sys.exit(f"{origin}: lines must be *, N, N-M, /regex/ or function:name, then @arm if wanted, "
+                         f"not {text!r}")
+            self.first, self.last = int(first), int(last or first)
+        self.used = 0
+
+    def matches(self, point, source):
+        if not fnmatch.fnmatch(point.file, self.files):
+            return False
+        if self.arm and point.comment != self.arm:
+            return False
+        if self.regex:
+            return bool(self.regex.search(source.get(point.file, {}).get(point.line, "")))
+        if self.function:
+            return any(first <= point.line <= last for first, last in functions(source, point.file, self.function))
+        if self.first is None:
+            return True
+        return self.first <= point.line <= self.last
+
+
+def functions(source, path, name):
+    """Line ranges of the functions of a file whose name matches a glob."""
+    if (path, name) in FUNCTION_RANGES:
+        return FUNCTION_RANGES[(path, name)]
+    ranges = FUNCTION_RANGES.setdefault((path, name), [])
+    start = None
+    for number, text in sorted(source.get(path, {}).items()):
+        match = FUNCTION_START.match(text)
+        if match and fnmatch.fnmatchcase(match.group(1), name):
+            start = number
+        elif start is not None and FUNCTION_END.match(text):
+            ranges.append((start, number))
+            start = None
+    return ranges
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            origin = f"{path}:{number}"
+            fields = text.split(None, 2)
+            if len(fields) < 3 or len(fields[2].strip()) < 10:
+                sys.exit(f"{origin}: an exclusion needs a file, lines and a written reason")
+            exclusions.append(Exclusion(fields[0], fields[1], fields[2].strip(), origin))
+    return exclusions
+
+
+def unit_of(path):
+    name = Path(path).stem
+    for unit in UNITS:
+        if name == f"brd_{unit}" or name.startswith(f"brd_{unit}_"):
+            return f"brd_{unit}"
+    return "shared"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def figures(points):
+    """Covered and coverable lines and branches of a set of points."""
+    line_hits = {}
+    for point in points:
+        for line in point.lines():
+            where = (point.file, line)
+            line_hits[where] = line_hits.get(where, False) or point.count > 0
+    branches = [point for point in points if point.kind == "branch" or point.comment in ARMS]
+    return (
+        sum(line_hits.values()),
+        len(line_hits),
+        sum(1 for point in branches if point.count > 0),
+        len(branches),
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("runs", nargs="*", help="coverage files of the runs")
+    parser.add_argument("--merge-command", required=True, help="merge command, output and inputs follow")
+    parser.add_argument("--merged", required=True, help="merged coverage file to write")
+    parser.add_argument("--rtl-dir", default="rtl")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--report", help="file for the list of uncovered lines and branches")
+    parser.add_argument("--files", action="store_true", help="one line per file as well")
+    args = parser.parse_args()
+
+    if not args.runs:
+        sys.exit("no coverage files to merge")
+    Path(args.merged).unlink(missing_ok=True)
+    command = shlex.split(args.merge_command) + [args.merged] + args.runs
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0 or not Path(args.merged).is_file():
+        sys.stdout.write(result.stdout + result.stderr)
+        sys.exit(f"merge of {len(args.runs)} coverage files failed")
+
+    points = read_points(args.merged)
+    prefix = args.rtl_dir.rstrip("/") + "/"
+    code = [p for p in points if p.file.startswith(prefix) and p.kind in ("line", "branch")]
+    covers = [p for p in points if p.kind == "user"]
+    if not code:
+        sys.exit(f"no line or branch counts of {prefix} in {args.merged}")
+
+    # Source text for the patterns and the report
+    source = {}
+    for name in sorted({p.file for p in code}):
+        with open(name, encoding="utf-8") as handle:
+            source[name] = dict(enumerate((text.rstrip() for text in handle), 1))
+
+    # Exclusions
+    exclusions = read_exclusions(args.exclusions)
+    counted = []
+    excluded = []
+    for point in code:
+        rule = next((rule for rule in exclusions if rule.matches(point, source)), None)
+        if rule:
+            rule.used += 1
+            excluded.append((point, rule))
+        else:
+            counted.append(point)
+    problems = []
+    for rule in exclusions:
+        if not rule.used:
+            problems.append(f"{rule.origin}: exclusion matches no coverage point")
+
+    # Figures by unit and in total
+    by_unit = defaultdict(list)
+    by_file = defaultdict(list)
+    for point in counted:
+        by_unit[unit_of(point.file)].append(point)
+        by_file[point.file].append(point)
+    rows = [(unit, by_unit[unit]) for unit in [f"brd_{u}" for u in UNITS] + ["shared"] if unit in by_unit]
+    if args.files:
+        rows += [(name, by_file[name]) for name in sorted(by_file)]
+    rows.append(("total", counted))
+    width = max(len(name) for name, _ in rows)
+    print(f"{'unit':<{width}}  {'lines':^20}  {'branches':^20}")
+    for name, group in rows:
+        lh, lt, bh, bt = figures(group)
+        print(f"{name:<{width}}  {lh:>6}/{lt:<6} {percent(lh, lt):5.1f}%  {bh:>6}/{bt:<6} {percent(bh, bt):5.1f}%")
+    print(f"{len(excluded)} points excluded by {len(exclusions)} rules, {len(args.runs)} runs merged")
+
+    # Cover statements of the bound checkers
+    missed = sorted((p for p in covers if p.count == 0), key=lambda p: (p.file, p.line))
+    print(f"cover statements: {len(covers) - len(missed)} hit, {len(missed)} missed")
+    for point in missed:
+        print(f"  missed {point.file}:{point.line} {point.comment}")
+
+    # Every uncovered line and branch, for the next tests
+    if args.report:
+        with open(args.report, "w", encoding="utf-8") as handle:
+            for point in sorted(counted, key=lambda p: (p.file, p.line, p.column)):
+                if point.count == 0:
+                    text = source[point.file].get(point.line, "").strip()
+                    handle.write(f"{point.file}:{point.line} {point.kind} {point.comment}: {text}\n")
+            for point, rule in excluded:
+                handle.write(f"excluded {point.file}:{point.line} {point.comment} "
+                             f"count {point.count} by {rule.origin}\n")
+        print(f"uncovered lines and branches are listed in {args.report}")
+
+    if percent(lh, lt) < args.minimum:
+        problems.append(f"line coverage {percent(lh, lt):.1f}% is below {args.minimum:g}%")
+    if percent(bh, bt) < args.minimum:
+        problems.append(f"branch coverage {percent(bh, bt):.1f}% is below {args.minimum:g}%")
+    if not covers:
+        problems.append("no cover statement was counted")
+    if missed:
+        problems.append(f"{len(missed)} cover statements missed")
+    for problem in problems:
+        print(f"FAILED: {problem}")
+    if not problems:
+        print("coverage PASSED")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

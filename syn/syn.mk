@@ -1,0 +1,22 @@
+# Synthesis summary and layout targets, included by the Makefile. Tool
+# commands are in tools/flow.mk.
+
+PNR_CFG ?= z32_p8
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_CONFIG ?= syn/pnr/config.mk
+PNR_SDC ?= syn/pnr/brd_top.sdc
+PNR_TARGET ?= finish
+PNR_LISTS = $(call cfg_list,$(PNR_CFG)) $(UNITS_LIST)
+
+.PHONY: synth-report pnr
+
+# Figures of the last make synth
+synth-report:
+	$(call synth_summary,$(BUILD_DIR)/syn)
+
+# Synthesis of the layout configuration, then the stock flow on its netlist
+pnr:
+	$(call need_files,$(PNR_LISTS) $(SYN_SDC) $(PNR_CONFIG) $(PNR_SDC))
+	$(call synth_run,$(TOP),$(PNR_LISTS),$(SYN_SDC),$(PNR_DIR)/syn)
+	$(call layout_run,$(PNR_CONFIG),$(PNR_DIR)/syn/out/net.v,$(PNR_SDC),$(PNR_DIR),$(PNR_TARGET))
+	$(call layout_summary,$(PNR_DIR))
