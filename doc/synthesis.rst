@@ -20,31 +20,31 @@ driving cell               ``BUFx2_ASAP7_75t_R``       the timed inputs
 load                       2 fF                        every output
 =========================  ==========================  =====================================
 
-The minimum input delay stands for the shortest path from a flop of the neighbouring block, and the minimum output delay for 20 ps of hold time at the receiving flop. A path from an input straight to an output gets the remaining 40% of the period. The APB response is such a path, because the port has no wait states and ``apb_prdata`` and ``apb_pslverr`` follow ``apb_paddr`` in the access cycle.
+The minimum input delay stands for the shortest path from a flop of the neighbouring block, and the minimum output delay for 20 ps of hold time at the receiving flop. A path from an input straight to an output gets the remaining 40% of the period. The APB response was such a path until it was registered in the setup phase (see below).
 
 ``rst_n`` gets no delay in synthesis. It feeds only the two flops of ``brd_rst_sync``, and an untimed input tells synthesis to leave the gates in front of a synchronizer alone. Before placement we time the data pins only, because the reset tree behind the synchronizer is not yet buffered. The layout constraints (``syn/pnr/brd_top.sdc``) read the same file and add the delays of ``rst_n`` into the two synchronizer flops. The recovery and removal checks of the reset tree are reported at every stage of the layout. There are no false paths and no multicycle paths.
 
 Results at the shipped size
 ---------------------------
 
-``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it.
+``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The shipped size has been synthesized twice, before and after the repairs of the next section.
 
-=================================================  ============================  ====================
-figure                                             value                         make target
-=================================================  ============================  ====================
-worst setup slack, before repair                   -206.5 ps                     ``make synth``
-total negative slack, before repair                -1,065.6 ps                   ``make synth``
-worst setup slack, estimate after layout repair    +4 ps                         ``make synth``
-cells                                              1,083,777                     ``make synth``
-registers                                          178,824                       ``make synth``
-area                                               806,881 um2                   ``make synth``
-area of the macros                                 661,919 um2                   ``make synth-report``
-fakeram7_256x256                                   208                           ``make synth-report``
-fakeram7_64x256                                    59                            ``make synth-report``
-run time                                           274 s of CPU, 4.4 GB          ``make synth``
-=================================================  ============================  ====================
+=================================================  ====================  ====================  ====================
+figure                                             first run             second run            make target
+=================================================  ====================  ====================  ====================
+worst setup slack, before repair                   -206.5 ps             -257.3 ps             ``make synth``
+total negative slack, before repair                -1,065.6 ps           -24,108.2 ps          ``make synth``
+worst setup slack, estimate after layout repair    +4 ps                 -133 ps               ``make synth``
+cells                                              1,083,777             1,079,075             ``make synth``
+registers                                          178,824               180,733               ``make synth``
+area                                               806,881 um2           807,494 um2           ``make synth``
+area of the macros                                 661,919 um2           661,919 um2           ``make synth-report``
+fakeram7_256x256                                   208                   208                   ``make synth-report``
+fakeram7_64x256                                    59                    59                    ``make synth-report``
+run time                                           274 s of CPU, 4.4 GB  255 s of CPU, 4.8 GB  ``make synth``
+=================================================  ====================  ====================  ====================
 
-The run took six minutes of wall time on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
+The first run took six minutes of wall time and the second 81 s, both on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
 
 =========  ============================  =========================================================  =========
 unit       array                         organization                                               macros
@@ -55,30 +55,32 @@ brd_mem    row state                     16 lanes of 57 x 454 bits, 2 macros eac
 brd_vnu    extrinsic buffer              3 banks of 30 x 2,112 bits, 9 macros each                  27 fakeram7_64x256
 =========  ============================  =========================================================  =========
 
-=========  =========
-unit       registers
-=========  =========
-brd_cnu    59,344
-brd_vnu    44,328
-brd_out    34,623
-brd_mem    22,079
-brd_term   17,850
-brd_in     412
-brd_sched  186
-=========  =========
+=========  ===========  ===========
+unit       first run    second run
+=========  ===========  ===========
+brd_cnu    59,344       59,344
+brd_vnu    44,328       44,328
+brd_out    34,623       34,656
+brd_mem    22,079       22,079
+brd_term   17,850       19,726
+brd_in     412          412
+brd_sched  186          186
+=========  ===========  ===========
 
-Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes.
+Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes. The 1,909 registers that the second run adds are the row and buffer selects of the load-array read with its forwarding stage in brd_term (1,876) and the APB response in brd_out (33).
 
 The APP words lost their stored hard decision and are 128 bits wide. A 285-word sub-bank still needs two fakeram7_256x256, which use 28% of their bits. The channel buffers use 27% of theirs and take 50% of the block's area, so they are the first place to look for area.
 
 Paths that miss 480 MHz
 -----------------------
 
-Every path that misses the clock before repair lies in one stage of ``brd_term_load``. The five worst end at ``rise_s9`` and ``fall_s9`` (-206.5, -204.1, -197.5, -146.6 and -144.2 ps) and start at ``rows_pipe[8]``. In stage 8 each of the six symbols of a beat reads its old syndrome value out of the load array of its buffer by row index, which is a 3-way buffer select and a 304-way row select of 4 bits, then XORs the update into it and tests both values for zero. The row decode alone is a 9-bit compare against 304 constants, and the start flops drive up to 64 loads, so the stage holds about 30 levels of logic. At Z = 32 the same stage is short and the layout closes.
+In the first run every path that missed the clock before repair lay in one stage of ``brd_term_load``. The five worst ended at ``rise_s9`` and ``fall_s9`` (-206.5, -204.1, -197.5, -146.6 and -144.2 ps) and started at ``rows_pipe[8]``. In stage 8 each of the six symbols of a beat read its old syndrome value out of the load array of its buffer by row index, which is a 3-way buffer select and a 304-way row select of 4 bits, then XORed the update into it and tested both values for zero. The row decode alone was a 9-bit compare against 304 constants, and synthesis built the select as a long chain behind it, so the stage held about 35 levels of logic. At Z = 32 the same stage is short and the layout closes.
 
-The fix does not change the latency. The array read moves into stage 7, indexed by ``rows_pipe[7]``, and is registered as the old value of stage 8. The write of the beat that is in stage 8 in that cycle is forwarded when its buffer and one of its rows match, which is two row compares per symbol, and its clear is forwarded the same way when it is the first beat of a sector. Stage 8 is then left with the XOR and the two zero tests.
+The repair keeps the latency. In stage 7 each symbol's row is decoded into a one-hot select of Z bits, which is registered beside a one-hot buffer select, so the read in stage 8 is an AND-OR tree over the three arrays with no compare in front of it. At that point the array does not yet hold the write of the beat one stage ahead. Its values are forwarded when its buffer and one of its two rows match, and its clear is forwarded when it is the first beat of a sector. Both are registered beside the read and applied in stage 9, which is left with two XORs, a select and the zero tests. The last update of a sector still reaches the array and the count in the same cycle as before, so the sector-loaded event keeps its delay.
 
-The estimate of synthesis puts the block 4 ps inside the clock after repair, so the layout repair alone may close it, but the stage breaks the rule of one add and one compare-select a stage and has to be fixed in the RTL.
+The APB response was the worst endpoint of the layout at Z = 32 (see below). It is now decoded in the setup phase, when PADDR, PWRITE, PWDATA and PSTRB are already valid, and registered, so PRDATA and PSLVERR leave from flops in the access phase without a wait state. The response flops hold zero outside the access phase. They have no reset and load in every cycle, so an access that waits out a reset still answers with the reset values. A counter read captures the count that the access phase holds, which is the current count plus a status beat accepted in the setup cycle, and STATUS is sampled in the setup cycle. Writes still take effect at the end of the access phase.
+
+Neither of the two repaired paths is among the five worst endpoints of the second run, but that run misses the clock by 257.3 ps on a path that the APB change brought in. It starts at ``m_axis_tready`` and ends at the counters of ``brd_out_regs`` (the five worst endpoints, -246.1 to -257.3 ps). The count ahead of the setup phase was written as the count plus the status beat, and synthesis built that sum as a ripple carry behind the late status beat. The RTL now lets the status beat select between the count and its increment, so the increment depends on flops only, as it did before the change. That form has been simulated but not synthesized, so the shipped size is not yet shown to meet 480 MHz.
 
 Layout at Z = 32, P = 8
 -----------------------
@@ -105,9 +107,9 @@ cell area after layout                 213,418 um2         ``make pnr``
 run time of the layout                 23 minutes          ``make pnr``
 =====================================  ==================  ====================
 
-The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to output described above. It missed by 364 ps after placement and by 10 ps after clock tree synthesis and its repair, and the routed block meets it by 65 ps once the wires are extracted. We would rather not depend on that, so the APB response is a candidate for a register in the setup cycle. The hold slack at BC is thin and sits on the write-data pins of the row-state macros, whose Liberty has one corner only. On a shared 8-core machine clock tree synthesis with its hold repair took 7 of the 23 minutes and detailed routing 4. Synthesis ahead of the layout took about 4 minutes.
+The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to output described above. It missed by 364 ps after placement and by 10 ps after clock tree synthesis and its repair, and the routed block meets it by 65 ps once the wires are extracted. We would rather not depend on that, so the response has since been registered in the setup phase, and the layout has not been run again. The hold slack at BC is thin and sits on the write-data pins of the row-state macros, whose Liberty has one corner only. On a shared 8-core machine clock tree synthesis with its hold repair took 7 of the 23 minutes and detailed routing 4. Synthesis ahead of the layout took about 4 minutes.
 
 What was run
 ------------
 
-The figures above come from one ``make synth`` and two ``make pnr`` runs, the first without the hold margin, on the RTL as it stood when this page was written. The layout figures are those of the second run. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.
+The figures above come from two ``make synth`` and two ``make pnr`` runs. The first synthesis and both layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, and the counter select that replaced it has not been synthesized. The layout figures are those of the second layout run. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.

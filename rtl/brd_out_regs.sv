@@ -1,7 +1,6 @@
-// APB4 register file without wait states. A write is merged with the held
-// value under PSTRB and checked before it is stored, and a refused access
-// answers with PSLVERR and changes nothing. The three counters count status
-// beats, and a clear that meets an increment leaves them at one.
+// APB4 register file without wait states. The response is decoded in the setup phase and
+// answered from flops, and a write is merged under PSTRB, checked and stored at the end of the
+// access phase. The counters count status beats, and a clear that meets an increment leaves one.
 module brd_out_regs
   import brd_pkg::*;
 (
@@ -63,13 +62,15 @@ module brd_out_regs
   count_t sector_count;
   count_t failure_count;
   count_t length_error_count;
+  count_t sector_count_ahead;
+  count_t failure_count_ahead;
+  count_t length_error_count_ahead;
 
   logic access;
   logic aligned;
   reg_index_t index;
   logic mapped;
   logic writable;
-  logic [31:0] held_word;
   logic [31:0] merged_word;
   logic merged_legal;
   logic write_accept;
@@ -116,19 +117,17 @@ module brd_out_regs
         read_word = 32'(retry_limit);
       end
       REG_STATUS: read_word = status_word;
-      REG_SECTOR_COUNT: read_word = sector_count;
-      REG_FAILURE_COUNT: read_word = failure_count;
-      REG_LENGTH_ERROR_COUNT: read_word = length_error_count;
+      REG_SECTOR_COUNT: read_word = sector_count_ahead;
+      REG_FAILURE_COUNT: read_word = failure_count_ahead;
+      REG_LENGTH_ERROR_COUNT: read_word = length_error_count_ahead;
       default: mapped = 1'b0;
     endcase
   end
 
-  assign held_word = read_word;
-
   always_comb begin
     for (int byte_index = 0; byte_index < 4; byte_index++) begin
       merged_word[8*byte_index+:8] = apb_pstrb[byte_index] ? apb_pwdata[8*byte_index+:8] :
-          held_word[8*byte_index+:8];
+          read_word[8*byte_index+:8];
     end
   end
 
@@ -150,8 +149,46 @@ module brd_out_regs
   // PREADY follows the synchronized reset, so an access completes from the
   // first cycle out of reset.
   assign apb_pready = rst_n;
-  assign apb_pslverr = access && (!mapped || (apb_pwrite && !(writable && merged_legal)));
-  assign apb_prdata = (access && !apb_pwrite && mapped) ? read_word : '0;
+
+  // The response flops have no reset and load in every cycle, reset included,
+  // so an access that waits out a reset still answers with the reset values.
+  // They hold zero outside the access phase.
+  logic response_capture;
+
+  assign response_capture = apb_psel && !(apb_penable && apb_pready);
+
+  always_ff @(posedge clk) begin
+    apb_pslverr <= response_capture && (!mapped || (apb_pwrite && !(writable && merged_legal)));
+    apb_prdata  <= (response_capture && !apb_pwrite && mapped) ? read_word : '0;
+  end
+
+  // Counters
+  // A read answers with the count of the access phase. A clear needs an access
+  // phase, so the count ahead of the setup phase only adds the status beat. The
+  // status beat arrives late from the output port, so it selects between the
+  // count and its increment rather than entering the adder as a carry.
+  assign sector_count_ahead = status_done ? sector_count + 1'b1 : sector_count;
+  assign failure_count_ahead = status_done && status_failed ? failure_count + 1'b1 : failure_count;
+  assign length_error_count_ahead = status_done && status_length_error ?
+      length_error_count + 1'b1 : length_error_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sector_count <= '0;
+      failure_count <= '0;
+      length_error_count <= '0;
+    end else if (counter_clear || status_done) begin
+      sector_count <= counter_clear ? count_t'(status_done) : sector_count_ahead;
+      if (counter_clear || status_failed) begin
+        failure_count <= counter_clear ? count_t'(status_done && status_failed) :
+            failure_count_ahead;
+      end
+      if (counter_clear || status_length_error) begin
+        length_error_count <= counter_clear ? count_t'(status_done && status_length_error) :
+            length_error_count_ahead;
+      end
+    end
+  end
 
   // Control registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,25 +207,6 @@ module brd_out_regs
         REG_RETRY_LIMIT: retry_limit <= merged_word[LIMIT_W-1:0];
         default: ;
       endcase
-    end
-  end
-
-  // Counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sector_count <= '0;
-      failure_count <= '0;
-      length_error_count <= '0;
-    end else if (counter_clear || status_done) begin
-      sector_count <= counter_clear ? count_t'(status_done) : sector_count + 1'b1;
-      if (counter_clear || status_failed) begin
-        failure_count <= counter_clear ? count_t'(status_done && status_failed) :
-            failure_count + 1'b1;
-      end
-      if (counter_clear || status_length_error) begin
-        length_error_count <= counter_clear ? count_t'(status_done && status_length_error) :
-            length_error_count + 1'b1;
-      end
     end
   end
 

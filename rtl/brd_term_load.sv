@@ -1,8 +1,9 @@
 // Load syndromes, one array of M checks per channel buffer with its count of
 // nonzero checks. Each ingest beat brings two channel hard decisions, which
 // reach six checks (two rows of every layer) through an eleven-stage pipeline
-// of row, coefficient, product, array update and count. The sector-loaded
-// event is delayed past that pipeline, so the count is final when it leaves.
+// of row, coefficient, product, array read, array update and count. The
+// sector-loaded event is delayed past that pipeline, so the count is final
+// when it leaves.
 module brd_term_load
   import brd_pkg::*;
   import brd_code_pkg::*;
@@ -31,6 +32,7 @@ module brd_term_load
   localparam int EXP_LAT = 5;
   localparam int ROW_STAGE = 2;
   localparam int VALUE_STAGE = ROW_STAGE + EXP_LAT + 1;
+  localparam int SELECT_STAGE = VALUE_STAGE - 1;
   localparam int COUNT_STAGE = VALUE_STAGE + 3;
   localparam int DONE_DELAY = COUNT_STAGE - 1;
   localparam int TABLE_COLS = 2 ** COL_W;
@@ -206,38 +208,114 @@ module brd_term_load
     end
   end
 
-  // Stage 9, array update. The first beat of a sector clears its array in
-  // the same cycle as its own updates.
+  // Row and buffer selects of the array read, one-hot
+  logic valid_s6;
+  buf_t buffer_s6;
+  rows_t rows_s6;
+  logic [NUM_CH_BUF-1:0] buffer_select_s7;
+  logic [NB_ROWS-1:0][SYMBOLS-1:0][Z-1:0] row_select_s7;
+
+  assign valid_s6  = valid_pipe[SELECT_STAGE-1];
+  assign buffer_s6 = buffer_pipe[SELECT_STAGE-1];
+  assign rows_s6   = rows_pipe[SELECT_STAGE-1];
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      for (int buffer = 0; buffer < NUM_CH_BUF; buffer++) begin
+        buffer_select_s7[buffer] <= buffer_s6 == buf_t'(buffer);
+      end
+      for (int layer = 0; layer < NB_ROWS; layer++) begin
+        for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+          for (int row = 0; row < Z; row++) begin
+            row_select_s7[layer][symbol][row] <= rows_s6[layer][symbol] == row_t'(row);
+          end
+        end
+      end
+    end
+  end
+
+  // Stage 8, array read one beat ahead of the update. The array does not yet
+  // hold the write of the beat that is one stage ahead, so that write and its
+  // first-beat clear are captured beside the read and applied in stage 9.
+  logic valid_s7;
+  buf_t buffer_s7;
+  rows_t rows_s7;
   logic valid_s8;
   buf_t buffer_s8;
   logic first_s8;
   rows_t rows_s8;
-  logic [NB_ROWS-1:0][SYMBOLS-1:0] rise_s8;
-  logic [NB_ROWS-1:0][SYMBOLS-1:0] fall_s8;
+  gf_t [NB_ROWS-1:0][SYMBOLS-1:0] read_s7;
+  gf_t [NB_ROWS-1:0][SYMBOLS-1:0] forward_s7;
+  logic forward_clear_s7;
 
+  assign valid_s7  = valid_pipe[SELECT_STAGE];
+  assign buffer_s7 = buffer_pipe[SELECT_STAGE];
+  assign rows_s7   = rows_pipe[SELECT_STAGE];
   assign valid_s8  = valid_pipe[VALUE_STAGE];
   assign buffer_s8 = buffer_pipe[VALUE_STAGE];
   assign first_s8  = first_pipe[VALUE_STAGE];
   assign rows_s8   = rows_pipe[VALUE_STAGE];
 
-  syndrome_t buffer_array_s8;
-
   always_comb begin
-    buffer_array_s8 = '0;
-    for (int buffer = 0; buffer < NUM_CH_BUF; buffer++) begin
-      if (buffer_s8 == buf_t'(buffer)) buffer_array_s8 = load_array[buffer];
+    for (int layer = 0; layer < NB_ROWS; layer++) begin
+      for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+        read_s7[layer][symbol] = '0;
+        for (int buffer = 0; buffer < NUM_CH_BUF; buffer++) begin
+          for (int bit_index = 0; bit_index < GF_W; bit_index++) begin
+            logic [Z-1:0] row_bits;
+            for (int row = 0; row < Z; row++) begin
+              row_bits[row] = load_array[buffer][layer][row][bit_index];
+            end
+            read_s7[layer][symbol][bit_index] |= buffer_select_s7[buffer] &&
+                |(row_select_s7[layer][symbol] & row_bits);
+          end
+        end
+      end
     end
   end
+
+  // Write of the beat in stage 8
+  logic buffer_match_s7;
+
+  assign buffer_match_s7  = valid_s8 && buffer_s8 == buffer_s7;
+  assign forward_clear_s7 = buffer_match_s7 && first_s8;
+
+  always_comb begin
+    for (int layer = 0; layer < NB_ROWS; layer++) begin
+      for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+        forward_s7[layer][symbol] = '0;
+        for (int ahead = 0; ahead < SYMBOLS; ahead++) begin
+          if (buffer_match_s7 && rows_s8[layer][ahead] == rows_s7[layer][symbol]) begin
+            forward_s7[layer][symbol] ^= value_s8[layer][ahead];
+          end
+        end
+      end
+    end
+  end
+
+  gf_t [NB_ROWS-1:0][SYMBOLS-1:0] read_s8;
+  gf_t [NB_ROWS-1:0][SYMBOLS-1:0] forward_s8;
+  logic forward_clear_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      read_s8 <= read_s7;
+      forward_s8 <= forward_s7;
+      forward_clear_s8 <= forward_clear_s7;
+    end
+  end
+
+  // Stage 9, array update. The first beat of a sector clears its array in
+  // the same cycle as its own updates.
+  logic [NB_ROWS-1:0][SYMBOLS-1:0] rise_s8;
+  logic [NB_ROWS-1:0][SYMBOLS-1:0] fall_s8;
 
   always_comb begin
     for (int layer = 0; layer < NB_ROWS; layer++) begin
       for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
         gf_t before_value;
         gf_t after_value;
-        before_value = '0;
-        for (int row = 0; row < Z; row++) begin
-          if (rows_s8[layer][symbol] == row_t'(row)) before_value = buffer_array_s8[layer][row];
-        end
+        before_value = (forward_clear_s8 ? '0 : read_s8[layer][symbol]) ^ forward_s8[layer][symbol];
         if (first_s8) before_value = '0;
         after_value = before_value ^ value_s8[layer][symbol];
         rise_s8[layer][symbol] = before_value == '0 && after_value != '0;
