@@ -110,6 +110,7 @@ help:
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
+	echo "make perf            200-sector cycle and throughput runs of the default build"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -372,3 +373,6 @@ include dv/coverage.mk
 
 # Synthesis summary and the layout of the Z = 32, P = 8 configuration
 include syn/syn.mk
+
+# Performance runs of the default build
+include dv/perf.mk

@@ -15,12 +15,13 @@ clock and reset        one clock, ``rst_n`` asserted at time 1 and released away
 detector model         streams each sector's input beats into ``s_axis`` in order, with a random idle cycle before a beat at the idle percentage. The tag is on ``tuser`` of the first beat. Other beats carry a random ``tuser``, and the four ignored bits of every beat are random, to show that the block ignores them. ``tvalid`` is never withdrawn before a beat is taken.
 output monitor         drives ``m_axis_tready`` low at the stall percentage and passes every accepted beat to the scoreboard.
 scoreboard             compares each sector in arrival order: every data beat, then every status field, and ``tlast`` and ``tuser`` high on the status beat alone. It prints one line per sector.
-APB master             read and write tasks with byte strobes, returning PRDATA and PSLVERR. Tests use them to set OFFSET, LIMIT, CTRL and the retry registers before traffic and to read ID, STATUS and the counters.
+APB master             read and write tasks with byte strobes, returning PRDATA and PSLVERR. Tests use them to set OFFSET, LIMIT, CTRL and the retry registers and to read ID, STATUS and the counters.
+attempt monitor        records the cycle of every ``term_sched_start`` and ``term_sched_stop`` pulse on the ports of brd_term, through hierarchical references to the instance ``u_term``. These two pulses are the only internal signals the testbench looks at. ``reg_decode`` uses them to know which sector is taken up, and the performance tests to time each sector's output from its last stop decision.
 watchdog               fails the run with ``TEST FAILED: watchdog`` when the cycle count passes a budget. Every queued sector adds twice its load, its worst-case iterations at twice the edge count plus 400 cycles each, and its output, scaled for gaps and stalls.
 reference model        ``dv/model`` in fixed-point mode. The testbench loads the code table of the configuration (``dv/cfg/code_z<Z>_c<NB_COLS>.txt``) and first checks that the model's coefficients equal ``edge_coef`` of the package for every block.
 =====================  ======================================================================
 
-Each sector record keeps the register values it is decoded with. Tests write the registers while no sector is in flight, or in ``reg_update`` at a point where the sampling rule of :doc:`interface` fixes which values each sector takes, so the model always decodes with the values the block sampled.
+Each sector record keeps the register values it is decoded with. Most tests write the registers while no sector is in flight, or at a point where the sampling rule of :doc:`interface` fixes which values each sector takes. ``reg_decode`` instead writes during attempts and lets the model decode each sector only when the block takes it up, with the values held at that moment. Either way the model decodes with the values the block sampled.
 
 Beyond the scoreboard the testbench checks these rules of :doc:`interface` on every cycle:
 
@@ -35,22 +36,31 @@ Sector classes
 
 A test asks for a sector of a class and an outcome. The testbench draws model seeds until the model, decoding with the test's register values, gives that outcome, and fails the run if 40 seeds do not. So each test keeps its purpose at every configuration and every seed. All channels are BPSK over AWGN with QSCALE = 2, as :doc:`algorithm` describes.
 
-===============  =============================================================  =========================================
-class            built as                                                        outcome asked for
-===============  =============================================================  =========================================
-awgn             random codeword at 4.5 dB                                       decoded and converged, first attempt
-awgn_fail        random codeword at 2.0 dB                                       not converged
-awgn_retry       random codeword at 4.5 dB, limit 1, retry enabled               converged in the retry
-clean            random codeword at 12 dB                                        zero channel syndrome, not decoded
-zero_sat         all-zero codeword, every reliability 63                         zero channel syndrome, not decoded
-zero_sat_flip    zero_sat with 8 symbols given a wrong hard decision whose       any
-                 true value has reliability 4 to 7
-burst            random codeword at 5.5 dB with 64 consecutive erased symbols    any
-tie              random codeword at 4.5 dB, four deviations tied across the      any
-                 truncation boundary in every symbol
-awgn_any         random codeword at 3.5 to 6.0 dB                                any
-noise            random hard decisions and reliabilities, not a codeword         any
-===============  =============================================================  =========================================
+=================  =============================================================  =========================================
+class              built as                                                        outcome asked for
+=================  =============================================================  =========================================
+awgn               random codeword at 4.5 dB                                       decoded and converged, first attempt
+awgn_fail          random codeword at 2.0 dB                                       not converged
+awgn_retry         random codeword at 4.5 dB, limit 1, retry enabled               converged in the retry
+awgn_retry_offset  random codeword at 4.2 dB, limit 1, retry enabled               retried, converged or not, and an output
+                                                                                   that changes when the retry takes the
+                                                                                   first attempt's offset
+awgn_decoded       random codeword at 3.6 to 4.2 dB                                decoded (the model decodes it again at
+                                                                                   take-up with the sampled values)
+awgn_3             random codeword at 4.4 dB                                       converged in exactly 3 iterations
+awgn_4, awgn_2     random codeword at 4.3 dB and at 5.0 dB                         converged in exactly 4 and exactly 2
+                                                                                   iterations
+awgn_any           random codeword at 3.5 to 6.0 dB (4.4 dB in ``perf_mixed``)     any
+clean              random codeword at 12 dB                                        zero channel syndrome, not decoded
+zero_sat           all-zero codeword, every reliability 63                         zero channel syndrome, not decoded
+zero_sat_flip      zero_sat with 8 symbols given a wrong hard decision whose       any
+                   true value has reliability 4 to 7
+burst              random codeword at 5.5 dB with 64 consecutive erased symbols    any
+                   (N/4 symbols in the formal configuration, which has 16)
+tie                random codeword at 4.5 dB, four deviations tied across the      any
+                   truncation boundary in every symbol
+noise              random hard decisions and reliabilities, not a codeword         any (not converged in ``no_converge``)
+=================  =============================================================  =========================================
 
 At the default code a converging sector at 4.5 dB takes two or three iterations, and at Z = 32 one to five.
 
@@ -59,102 +69,183 @@ Tests
 
 A test is chosen with ``+TEST=<name>``. Every test starts with a reset, programs its registers and reads them back, streams its sectors, waits for every status, checks the counters and prints ``TEST PASSED`` as its last line. The sector counts below are for the default code, with the counts for Z of 64 and below in parentheses.
 
-============  ==================================================================================  ===============================  ==================
-test          what it does                                                                        requirement or corner case       design review
-============  ==================================================================================  ===============================  ==================
-converge      2 (8) awgn sectors back to back, no idle cycles, 25% stalls                         decoding, output, bit-exactness  R1, R2, R3
-allzero_sat   zero_sat, 1 (4) zero_sat_flip, zero_sat                                             all-zero codeword at saturation  R10
-fail_limit    2 (6) awgn_fail sectors at a limit of 1 or 2, reported with converged low and the   termination, failed sectors      R5
-              exact unsatisfied count
-zero_syndrome 3 (8) clean sectors with 50% stalls                                                 stop before the first iteration  R12
-mixed         two phases with different OFFSET and LIMIT, each a shuffled mix of the classes      all of the above, offset         R7, R9
-              above, 20% idle and 30% stalls
-retry         1 (4) awgn_retry, then awgn_fail and clean, retry offset 4 and retry limit 6 (10)   retry without reload             R5, R7
-corners       burst, tie, awgn_fail then clean                                                    erasure burst, ties at the       R6
-                                                                                                  boundary, never-converging
-                                                                                                  sector followed by a clean one
-framing       early tlast, missing tlast and a one-beat sector, each followed by a good sector    framing errors, length_error     R8, R10
-reset_mid     three resets under traffic: while awgn_fail decodes with an awgn sector half        reset mid-decode with the next
-              loaded, while a status beat is held by back-pressure, and with a first sector half  sector half loaded, access in
-              loaded. After each, an APB read of ID in the first cycle out of reset, register     the first cycle after reset
-              and counter reset values, no output for twice a sector's output time, then a clean
-              and an awgn sector
-reg_update    two awgn_fail sectors. New OFFSET and LIMIT are written once the first sector       register sampling per sector     R7
-              is loaded and the second is half loaded, so the first keeps the old values and
-              the second takes the new ones
-regs          reset values, ID, unmapped and read-only accesses with PSLVERR, illegal values,     control registers
-              byte strobes, CTRL fields, counters after traffic, CLEAR, and a CLEAR written in
-              the cycle a status beat is accepted, which must leave SECTOR_COUNT at 1
-random        2 (6) phases, each with random OFFSET, LIMIT (up to 31 at small sizes), retry      all of the above at random       R5, R7, R8
-              enable, retry offset and retry limit, and one to two (four) sectors of random
-              classes, one in ten with a framing error. Idle and stall percentages are random
-============  ==================================================================================  ===============================  ==================
+================  ==================================================================================  ===============================  ==================
+test              what it does                                                                        requirement or corner case       design review
+================  ==================================================================================  ===============================  ==================
+converge          2 (8) awgn sectors back to back, no idle cycles, 25% stalls                         decoding, output, bit-exactness  R1, R2, R3
+allzero_sat       zero_sat, 1 (4) zero_sat_flip, zero_sat                                             all-zero codeword at saturation  R10
+fail_limit        2 (6) awgn_fail sectors at a limit of 1 or 2, reported with converged low and the   termination, failed sectors      R5
+                  exact unsatisfied count
+zero_syndrome     3 (8) clean sectors with 50% stalls                                                 stop before the first iteration  R12
+mixed             two phases with different OFFSET and LIMIT, each a shuffled mix of the classes      all of the above, offset         R7, R9
+                  above, 20% idle and 30% stalls
+retry             1 (4) awgn_retry, then awgn_fail and clean, retry offset 4 and retry limit 6 (10)   retry without reload             R5, R7
+retry_offset      1 (3) pairs of awgn_retry_offset sectors, one converging in the retry and one       retry with its own offset        R5, R7
+                  not, at the reset OFFSET (0), limit 1, retry offset 12 and retry limit 6
+corners           burst, tie, awgn_fail then clean, at a limit of 5 (12)                              erasure burst, ties at the       R6
+                                                                                                      boundary, failed sector then
+                                                                                                      a clean one
+no_converge       1 (3) noise sectors, each run to its limit (20, the reset value, or 31 at small     never-converging sector
+                  sizes) and followed by a clean sector, then one awgn sector                         followed by a clean one
+framing           early tlast, missing tlast and a one-beat sector, each followed by a good sector    framing errors, length_error     R8, R10
+reset_mid         four resets under traffic: while awgn_fail decodes with an awgn sector half         reset mid-decode with the next
+                  loaded, while a status beat is held by back-pressure, halfway through the data      sector half loaded, reset
+                  beats of a sector, and with a first sector half loaded. In the first cycle out of   mid-load and mid-output, access
+                  reset the detector model offers the first beat of a clean sector, which must be     on every port in the first
+                  taken, ``m_axis_tready`` is high with no valid beat, and an APB read of ID starts.  cycle after reset
+                  Then register and counter reset values, and a clean and an awgn sector
+reg_update        two awgn_fail sectors. New OFFSET and LIMIT are written once the first sector       register sampling per sector     R7
+                  is loaded and the second is half loaded, so the first keeps the old values and
+                  the second takes the new ones
+reg_decode        4 (10) awgn_decoded sectors, 20% stalls. Early in most attempts, first or retry,    register writes during           R5, R7
+                  one to four writes of random registers (one in ten an illegal value that must be    decoding
+                  refused) and a STATUS read that must show decoding. A write inside an attempt
+                  can only reach the next sector taken up, so each sector is decoded by the model
+                  at the ``term_sched_start`` that takes it up, with the values held then. The run
+                  fails if no sector would have decoded differently with the previous sector's
+                  values, so a seed without a telling sector is reported.
+regs              reset values, ID, unmapped and read-only accesses with PSLVERR, illegal values,     control registers
+                  byte strobes, CTRL fields, counters after traffic, CLEAR, and a CLEAR written in
+                  the cycle a status beat is accepted, which must leave SECTOR_COUNT at 1
+random            2 (6) phases, each with random OFFSET, LIMIT (up to 31 at small sizes), retry       all of the above at random       R5, R7, R8
+                  enable, retry offset and retry limit, and one to two (four) sectors of random
+                  classes, one in ten with a framing error. Idle and stall percentages are random
+perf_fixed        200 awgn_3 sectors at the reset register values, input never idle, output never     cycles per iteration, output     R4, R11
+                  held. Fails above 1,900 cycles per iteration or 700 cycles of output latency        latency
+perf_mixed        200 awgn_any sectors at 4.4 dB, same stream. Reports the throughput and the         throughput at three average      R11
+                  average iterations, and fails on output latency only                                iterations
+perf_alternating  200 sectors, awgn_4 and awgn_2 in turn, same stream. Fails below 3.0 Gb/s or        throughput, output latency       R15
+                  above 700 cycles of output latency
+================  ==================================================================================  ===============================  ==================
+
+The three ``perf_`` tests run at the default configuration only and refuse any other.
+
+Performance
+-----------
+
+The performance tests keep two sectors queued in the detector model, so the input is never idle, and hold ``m_axis_tready`` high. Each run fails if it sees a cycle with no input beat between the first and the last beat, or an output beat held. A figure is taken over one of two windows, chosen with ``+PERF_WINDOW``:
+
+* ``full`` (the default) runs from the cycle of the first input beat to the cycle of the last status beat, inclusive, and counts every sector and iteration. It includes the first sector's load and the last sector's output, so it is slightly pessimistic.
+* ``steady`` runs from the first status beat to the last one and counts the sectors after the first with their iterations. It leaves out the first sector's load (4,560 cycles), which a run of 12 sectors could not carry under the 1,900 limit, and is used by the short runs of the test list.
+
+Cycles per iteration are the window's cycles over its iterations. Throughput is the window's sectors times 36,480 coded bits, over its cycles at 480 MHz. The output latency of a decoded sector is the cycle of its status beat minus the cycle of the ``term_sched_stop`` pulse of its last attempt, and every decoded sector is checked against 700 cycles.
+
+``make perf`` runs the three tests at 200 sectors with the full window, seed 1 and a random start value, and prints each figure on a line of its own, with the wall-clock time of each run. ``make -j3 perf`` runs them side by side. The results below are from one such run.
+
+=====================================================  ===================  ======================================
+figure                                                 target               measured
+=====================================================  ===================  ======================================
+cycles per iteration, 200 sectors of exactly three     at most 1,900        1,789.2 (1,073,492 cycles, 600
+iterations (``perf_fixed``)                                                 iterations)
+throughput at 4.4 dB (``perf_mixed``)                  reported             3.163 Gb/s at 3.10 iterations a sector
+throughput, exactly four and two iterations in turn    at least 3.0 Gb/s    3.262 Gb/s at 3.00 iterations a sector
+(``perf_alternating``)
+worst output latency after the last stop decision      at most 700 cycles   520 cycles in each of the three runs
+=====================================================  ===================  ======================================
+
+Each 200-sector run simulates about 1.1 million cycles. With ``make -j3 perf`` and each run on a core of its own, they took 224 s to 230 s of wall-clock time, and about 7 minutes each when the machine was heavily loaded by other work. The short runs of the test list measure 1,780.7 cycles per iteration over 11 steady sectors (``perf_fixed``, 12 sectors) and about 3.28 Gb/s (``perf_alternating``, 13 sectors), and take under a minute each.
 
 Configurations
 --------------
 
-``CFG=default`` builds the shipped configuration. The others are in ``dv/cfg``, each a ``brd_cfg_pkg`` and a generated code package listed in ``dv/cfg/<name>.f``. They all use NB_COLS = 30, N_M = 6 and W_M = 6.
+``CFG=default`` builds the shipped configuration. The others are in ``dv/cfg``, each a ``brd_cfg_pkg`` and a generated code package listed in ``dv/cfg/<name>.f``. Every configuration runs ``mixed`` or ``random`` or both in the test list, so sectors follow each other across iteration and sector boundaries at every size. N_M and W_M are each tried at both ends of their range and in the middle, in corner pairs around the default, not in every combination.
 
-=========  ===  ==  ======================================================  ==============
-name       Z    P   why                                                     design review
-=========  ===  ==  ======================================================  ==============
-default    304  16  the shipped build                                       R1, R2
-z32_p8     32   8   the layout build, and P below 16 at the channel buffer  R12
-z32_p4     32   4   smallest P                                              R12
-z48_p16    48   16  Z/P odd, Z not a multiple of 16                         R1
-z24_p8     24   8   Z/P odd, Z not a multiple of 16                         R1
-z16_p16    16   16  a layer of one group                                    R9
-z8_p8      8    8   a layer of one group, K = 216 gives a half-filled beat  R9, R10
-=========  ===  ==  ======================================================  ==============
+=============  ===  ==  =======  ===  ===  ===========================================================  ==============
+name           Z    P   NB_COLS  N_M  W_M  why                                                          design review
+=============  ===  ==  =======  ===  ===  ===========================================================  ==============
+default        304  16  30       6    6    the shipped build                                            R1, R2
+z64_p16        64   16  30       6    6    four groups a layer at the full lane count
+z48_p16        48   16  30       6    6    Z/P odd, Z not a multiple of 16                              R1
+z32_p8         32   8   30       6    6    the layout build, and P below 16 at the channel buffer       R12
+z32_p4         32   4   30       6    6    smallest P                                                   R12
+z24_p8         24   8   30       6    6    Z/P odd, Z not a multiple of 16                              R1
+z16_p16        16   16  30       6    6    a layer of one group                                         R9
+z8_p8          8    8   30       6    6    a layer of one group, K = 216 gives a half-filled beat       R9, R10
+z8_p4          8    4   30       6    6    smallest Z with two groups a layer                           R10, R12
+z4_p2_c4       4    2   4        4    6    the formal configuration, K = 4 in a single output beat      R9, R10
+z32_p8_n4_w5   32   8   30       4    5    shortest lists, narrowest messages
+z32_p8_n4_w7   32   8   30       4    7    shortest lists, widest messages
+z32_p8_n10_w5  32   8   30       10   5    longest lists, narrowest messages
+z32_p8_n10_w7  32   8   30       10   7    longest lists, widest messages
+=============  ===  ==  =======  ===  ===  ===========================================================  ==============
 
 Running a test
 --------------
 
-One test is run with ``make sim CFG=<cfg> TEST=<name> SEED=<n>``, and extra options go in ``PLUSARGS``. ``make test`` runs every line of ``dv/tests/top.list``, each as configuration, test, seed and optional plusargs. A run passes only when the simulator exits with status 0, no line starts with ``TEST FAILED`` and the log has a ``TEST PASSED`` line. Lines of ``dv/tests/known_issues.list`` are expected to fail and carry their reason.
+One test is run with ``make sim CFG=<cfg> TEST=<name> SEED=<n>``, and extra options go in ``PLUSARGS``. ``make test`` runs every line of ``dv/tests/top.list``, each as configuration, test, seed and optional plusargs. Every line starts from a random state (``+start_random``) with the bound checkers on, except one z32_p8 line of 90% stalls. A run passes only when the simulator exits with status 0, no line starts with ``TEST FAILED`` and the log has a ``TEST PASSED`` line. Lines of ``dv/tests/known_issues.list`` are expected to fail and carry their reason.
 
-================  ===========================================================================
-plusarg           meaning
-================  ===========================================================================
-+TEST=name        test to run (``+test=`` is accepted as well), default converge
-+SEED=n           seed of the testbench generator and of the model sectors (``+seed=`` as well). Without it the simulator's seed is used.
-+IDLE_PCT=n       chance in percent of an idle cycle before an input beat, in place of the test's own
-+STALL_PCT=n      chance in percent of ``m_axis_tready`` low in a cycle, in place of the test's own
-+SECTORS=n        number of sectors of the main class of the test
-+CODE_FILE=path   code table for the model, when the run does not start in the repository root
-+CFG=name         configuration name for the reports
-================  ===========================================================================
+=================  ===========================================================================
+plusarg            meaning
+=================  ===========================================================================
++TEST=name         test to run (``+test=`` is accepted as well), default converge
++SEED=n            seed of the testbench generator and of the model sectors (``+seed=`` as well). Without it the simulator's seed is used.
++IDLE_PCT=n        chance in percent of an idle cycle before an input beat, in place of the test's own
++STALL_PCT=n       chance in percent of ``m_axis_tready`` low in a cycle, in place of the test's own
++SECTORS=n         number of sectors of the main class of the test
++PERF_WINDOW=name  ``full`` or ``steady``, the window of the performance figures
++CODE_FILE=path    code table for the model, when the run does not start in the repository root
++CFG=name          configuration name for the reports
+=================  ===========================================================================
 
 For example ``make sim CFG=z32_p8 TEST=mixed SEED=7 PLUSARGS=+STALL_PCT=80`` runs the mixed test under heavy back-pressure.
 
 Failure reports
 ---------------
 
-A difference is printed as one ``MISMATCH`` line with the configuration, test and seed, the sector number, tag, class and model seed, the beat index, the field (``data``, ``tlast``, ``tuser`` or a status field), the cycle, and the expected and seen values. At most four lines are printed per sector, followed by the number of differences in it. The run stops after three failing sectors. Other rule violations are printed as ``PROTOCOL`` lines. Either kind makes the run end with a ``TEST FAILED`` line and a non-zero exit.
+A difference is printed as one ``MISMATCH`` line with the configuration, test and seed, the sector number, tag, class and model seed, the beat index, the field (``data``, ``tlast``, ``tuser`` or a status field), the cycle, and the expected and seen values. At most four lines are printed per sector, followed by the number of differences in it. The run stops after three failing sectors. Other rule violations are printed as ``PROTOCOL`` lines. Either kind makes the run end with a ``TEST FAILED`` line and a non-zero exit. The performance tests print their figures on lines that start with ``PERF``.
 
-Design review coverage
-----------------------
+Coverage of the requirements and the design review
+--------------------------------------------------
 
-The rows of the design review that need a simulation are covered as follows. Rows R4, R11, R13 and R14 are closed elsewhere: R4 by the bound checker of the APP memory and a performance run, R11 by the 200-sector performance run, R13 and R14 by synthesis. The brd_mem and CNU unit checks that R2 and R3 also ask for are unit tests, not part of this testbench.
+Every corner case of the requirements and every row of :doc:`design_review` is listed here with what covers it. Unless a row says otherwise the tests named are top-level tests of ``dv/tests/top.list``.
 
-====  ============================================================================
-row   top-level tests
-====  ============================================================================
-R1    converge and mixed at default, z48_p16 and z24_p8
-R2    the same runs
-R3    every decoded sector of every test, compared bit-exactly
-R5    fail_limit (unsatisfied counts), retry (a retry whose second attempt converges)
-R6    corners (tie sector)
-R7    reg_update, mixed (two offsets), retry (retry offset 4)
-R8    framing
-R9    mixed at z16_p16 and z8_p8
-R10   framing and allzero_sat at z8_p8
-R12   zero_syndrome and mixed at z32_p8 and z32_p4
-====  ============================================================================
+===========================================  ==========================================================================================
+case                                         covered by
+===========================================  ==========================================================================================
+all-zero codeword at saturated reliability   ``allzero_sat`` at default, z32_p8 and z8_p8
+64-symbol erasure burst                      ``corners`` at default and z32_p8, burst sectors of ``random``
+equal reliabilities at the truncation        ``corners`` (tie sector) at default and z32_p8, tie sectors of ``random``, and the
+boundary                                     boundary case of the brd_vnu unit testbench
+never-converging sector followed by a        ``no_converge`` at default (20 iterations) and z32_p8 (31), and the awgn_fail then clean
+clean one                                    pair of ``corners``
+reset mid-decode with the next sector half   ``reset_mid`` at default and z32_p8, which also resets mid-load, mid-output and with a
+loaded                                       status beat held, each followed by an access on every port in the first cycle out of
+                                             reset
+R1                                           bit-exact output at default (every test) and at z48_p16 and z24_p8 (``mixed``,
+                                             ``random``)
+R2                                           the same runs, and the brd_mem checker assertion that every lane's address maps back to
+                                             symbol (r + s) mod Z
+R3                                           every decoded sector of every test, and case R3 of the brd_cnu unit testbench
+R4                                           the brd_mem checker assertion that no APP sub-bank sees a read and a write in one cycle,
+                                             in every test. ``perf_fixed`` measures 1,789.2 cycles per iteration, but no test looks
+                                             for a retire stall directly.
+R5                                           unsatisfied counts of failed sectors in ``fail_limit``, ``no_converge`` and
+                                             ``reg_decode``, and retries whose second attempt converges in ``retry`` and
+                                             ``retry_offset``
+R6                                           ``corners`` (tie sector), and the boundary case of the brd_vnu unit testbench
+R7                                           ``reg_decode`` (writes of every decode register during first and retry attempts),
+                                             ``reg_update``, ``retry_offset`` (a retry offset that changes the output), ``mixed``
+R8                                           ``framing`` at default, z32_p8 and z8_p8, and framing errors in ``random``
+R9                                           ``mixed`` and ``random`` at z16_p16, z8_p8 and z4_p2_c4. The formal hazard proof is not
+                                             part of this testbench.
+R10                                          z8_p8 (``framing``, ``allzero_sat``, ``mixed``, ``random``), z8_p4 and z4_p2_c4
+R11                                          ``perf_fixed`` (cycles per iteration at exactly three) and ``perf_mixed`` (throughput
+                                             at 4.4 dB), reported side by side by ``make perf``
+R12                                          ``zero_syndrome``, ``mixed`` and ``random`` at z32_p8, ``mixed`` and ``random`` at
+                                             z32_p4 and z8_p4
+R13                                          none. It is a timing finding for synthesis at 480 MHz, which no simulation covers.
+R14                                          none. It is an area finding for the synthesis macro count, which no simulation covers.
+R15                                          ``perf_alternating``, 200 sectors in ``make perf`` and 13 in the test list
+===========================================  ==========================================================================================
 
 Status
 ------
 
-Every test was run with the simulator at every configuration above on at least two seeds, from a random start value, with the bound checkers on, and also with 90% stalls and no idle cycles at z32_p8, z16_p16 and z8_p8. All outputs and status fields matched the model. The one fault found is that from some random start values ``m_axis_tvalid`` stays high after ``rst_n`` falls until the next rising clock edge. The runs of ``dv/tests/top.list`` that show it are listed in ``dv/tests/known_issues.list``. The testbench was also built in Verilator at the default configuration and at z32_p8, where the tests gave the same sector results cycle for cycle. The cycles-per-iteration and output-latency targets are not measured by these tests.
+Every line of ``dv/tests/top.list`` passed in a ``make test`` run with ``JOBS=2`` and the run held to two cores. The whole run, with builds, model self-tests, unit tests, mutants and the 59 top-level lines, took 8 minutes 11 seconds of wall-clock time, and the top-level lines alone added up to 578 seconds of simulation, under five minutes on two cores. The longest lines take 20 to 26 seconds each: the two short performance runs, ``reset_mid``, ``reg_decode`` and ``no_converge``, all at the default. The 200-sector runs are kept out of the list and run by ``make perf``.
+
+To see that the new tests can fail, faults were planted in a copy of the testbench. ``reg_decode`` with every sector decoded at the first sector's offset failed on all six seeds tried at z32_p8, ``retry_offset`` with the expected values of a retry at the first attempt's offset failed on both seeds tried, and a 3-sector ``perf_fixed``, whose full window is dominated by the first load, failed the 1,900 check (2,346.4 cycles per iteration).
+
+The testbench was also built in Verilator at z32_p8, where ``reg_decode``, ``reset_mid``, ``no_converge`` and ``retry_offset`` gave the same sector results, cycle for cycle, as the simulator. The performance tests and the other configurations were not run in Verilator. No new test has failed, so ``dv/tests/known_issues.list`` holds no line.
 
 Unit testbenches
 ----------------
@@ -273,3 +364,67 @@ A valid at the wrong time is printed as a ``PROTOCOL`` line and a class never re
 Both benches also build with Verilator (``--binary --timing --assert``) and give the same stimulus for a seed. The brd_cnu bench takes about four minutes to compile there at the shipped size, so ``make test`` runs the benches in the simulator only, and their line and branch coverage is not collected yet.
 
 To see that the benches catch faults, one-line faults were drawn at random from the brd_cnu and brd_vnu sources and applied to copies of the RTL, each run at the shipped configuration with seed 1. Of 48 faults in three draws (``for`` lines left out), 41 were caught and 2 stopped the build at an elaboration check. The 5 survivors were strict compares made non-strict where the equal case cannot change the result (twice), an enable of a pipeline register widened to idle cycles (drawn twice) and the text of an elaboration message. We take these to change no behaviour, but none of them was proved equivalent.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under ``rtl/`` and counts the cover statements of the bound checkers. The simulator counts no coverage, so the target builds the top-level testbench with Verilator (the same sources, checkers and DPI model), runs part of ``dv/tests/top.list`` in it and merges the counts of all runs. It fails when lines or branches fall below 90% after exclusions, when a cover statement is never hit, when a run fails and when an exclusion matches nothing. ``scripts/coverage_report.py`` does the merge and the report, and ``build/coverage/uncovered.txt`` lists every uncovered and every excluded point with its source line.
+
+Verilator places a point on each procedural block and on each arm of an ``if``, ``case`` or ``?:``, including the implied ``else``. We count a line as covered when a point whose lines include it was hit, and a branch for every arm. Continuous assignments without a ``?:``, declarations and instances carry no point, so the figures say nothing about them. Counts are summed over the instances and parameterizations of a module. Code in a generate branch that neither configuration elaborates is not counted at all.
+
+Runs
+~~~~
+
+The coverage builds compile the generated C++ without optimization, which makes a run about three times slower but the build about four times faster. With two jobs on a busy shared machine the z32_p8 build took 290 s that way and 1,105 s optimized, and in the measured run below the builds took 143 s for z32_p8 and 206 s for z16_p16. z16_p16 is built because it elaborates the P = 16 branches of the shipped build (the direct channel map of brd_mem, for example) and the flop RAMs of brd_ram_sp, which z32_p8 does not.
+
+=========  ====================================================================================================================
+config     runs of ``dv/tests/top.list``, each with its seed and plusargs
+=========  ====================================================================================================================
+z32_p8     converge, allzero_sat, fail_limit, zero_syndrome, mixed (two runs, one with 90% stalls), retry, corners, framing,
+           reset_mid, reg_update, regs, random (two runs), no_converge, retry_offset, reg_decode
+z16_p16    mixed, random
+=========  ====================================================================================================================
+
+``COVERAGE_CFGS`` and ``COVERAGE_TESTS`` change the choice, and ``make coverage-report`` prints the report again from the counts left by the last runs.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one rule a line: a file, the lines (a range, a pattern on the first line of a point, or a function by name, optionally one arm only) and the reason. Only code that no run can reach is excluded. The 119 excluded points fall into five groups:
+
+=====================================================  ======  ===========================================================================
+group                                                  points  why no run reaches it
+=====================================================  ======  ===========================================================================
+table builders of brd_ram_sp, brd_mem, brd_vnu,        106     constant functions that only set a localparam, so they run at elaboration
+brd_cnu, brd_sched, brd_term and brd_out
+``edge_coef`` and ``mod15`` of brd_pkg                 6       no RTL calls them, only the testbench
+``default`` of three full case statements              3       two four-state machines on two bits, and a write decode whose enable
+                                                               already requires one of the listed registers
+guarded reads of brd_out_staging and brd_ram_sp        2       the read address never passes the last word
+saturation in brd_in, partial last beat in brd_out     2       reachable only at W_M = 5, or where K is not a multiple of 16 symbols
+=====================================================  ======  ===========================================================================
+
+The last two rules depend on the configuration. They must be checked again if the coverage configurations change.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage JOBS=2`` on the two configurations above, which passed. The whole target took 8 minutes with two jobs on a shared eight-core machine, of which the 19 runs took 126 s. Before exclusions the totals were 86.7% of lines (1,456 of 1,679) and 91.1% of branches (571 of 627).
+
+=========  =================  =================
+unit       lines              branches
+=========  =================  =================
+brd_in     110 of 110         42 of 42
+brd_mem    182 of 182         60 of 60
+brd_vnu    191 of 191         74 of 74
+brd_cnu    147 of 147         63 of 63
+brd_sched  156 of 156         59 of 59
+brd_term   382 of 382         138 of 138
+brd_out    248 of 248         123 of 123
+shared     20 of 20           9 of 9
+total      1,436 of 1,436     568 of 568
+=========  =================  =================
+
+"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 21 cover statements of the bound checkers were hit: 7 in brd_cnu, 4 in brd_in, 7 in brd_out and 3 in brd_vnu, where each is counted once over all lanes. The checkers of brd_mem, brd_sched and brd_term have none.
+
+Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected. The shipped configuration (Z = 304) is not built for coverage, and the unit testbenches of brd_cnu and brd_vnu are not part of the figures. Their own cover classes are checked by the benches in ``make test``.

@@ -94,7 +94,7 @@ coverage: coverage-build
 
 # Merge and report of the counts that the last runs left
 coverage-report:
-	python3 scripts/coverage.py --merge-command '$(COV_MERGE_COMMAND)' --merged $(COVERAGE_ROOT)/merged.dat \
+	python3 scripts/coverage_report.py --merge-command '$(COV_MERGE_COMMAND)' --merged $(COVERAGE_ROOT)/merged.dat \
 	  --rtl-dir $(COVERAGE_RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MIN) \
 	  --report $(COVERAGE_ROOT)/uncovered.txt \
 	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS)))))

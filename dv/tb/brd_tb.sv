@@ -162,7 +162,8 @@ module brd_tb;
   // place its acceptance on an exact cycle.
   typedef enum int {
     SINK_RANDOM,
-    SINK_HOLD_STATUS
+    SINK_HOLD_STATUS,
+    SINK_READY
   } sink_mode_t;
   sink_mode_t sink_mode = SINK_RANDOM;
   longint sink_release_cycle = -1;
@@ -204,20 +205,50 @@ module brd_tb;
         held_user  = m_axis_tuser;
       end
       if (sink_mode == SINK_RANDOM) m_axis_tready <= !sink_rng.percent(stall_pct);
+      else if (sink_mode == SINK_READY) m_axis_tready <= 1'b1;
       else
         m_axis_tready <= cycle == sink_release_cycle ||
             (m_axis_tvalid === 1'b1 && !m_axis_tready && m_axis_tlast !== 1'b1);
     end
   end
 
+  // Attempt starts and stop decisions at the ports of brd_term, with the
+  // cycle of each pulse
+  longint start_cycles[$];
+  longint stop_cycles[$];
+  int start_count;
+  int stop_count;
+  initial begin
+    start_count = 0;
+    stop_count  = 0;
+    forever begin
+      @(posedge clk);
+      if (reset_stage[1]) begin
+        if (u_dut.u_term.term_sched_start === 1'b1) begin
+          start_cycles.push_back(cycle);
+          start_count++;
+        end
+        if (u_dut.u_term.term_sched_stop === 1'b1) begin
+          stop_cycles.push_back(cycle);
+          stop_count++;
+        end
+      end
+    end
+  end
+
   // Reset, asserted and released away from the clock edge. Everything in
-  // flight is forgotten once rst_n is low.
-  task automatic apply_reset(input int cycles);
+  // flight is forgotten once rst_n is low. A sector given as first is queued
+  // during the reset, so its first beat is offered in the first cycle out
+  // of reset.
+  task automatic apply_reset(input int cycles, input brd_tb_sector first = null);
     @(posedge clk);
     #2 rst_n = 1'b0;
     scoreboard.flush();
     scoreboard.clear_counts();
     source_queue.delete();
+    start_cycles.delete();
+    stop_cycles.delete();
+    if (first != null) send(first);
     repeat (cycles) @(posedge clk);
     #2 rst_n = 1'b1;
     @(posedge clk);
@@ -339,8 +370,9 @@ module brd_tb;
 
   function automatic brd_tb_sector make_sector(input string kind_name, input int kind,
                                                input real ebn0_db, input setting_t setting,
-                                               input want_t want);
+                                               input want_t want, input int iterations = -1);
     brd_tb_sector sector;
+    bit fits;
     sector = new();
     sector.kind_name = kind_name;
     sector.kind = kind;
@@ -360,7 +392,9 @@ module brd_tb;
         $display("TEST FAILED: model failed to decode sector kind %s", kind_name);
         $fatal(1, "TEST FAILED");
       end
-      if (outcome_fits(sector.status, want)) return sector;
+      fits = outcome_fits(sector.status, want);
+      if (iterations >= 0 && int'(sector.status.iterations) != iterations) fits = 1'b0;
+      if (fits) return sector;
     end
     $display("TEST FAILED: no %s sector at %0.2f dB gave the wanted outcome in %0d seeds",
              kind_name, ebn0_db, BUILD_TRIES);
@@ -441,6 +475,8 @@ module brd_tb;
   endfunction
 
   `include "brd_tb_tests.svh"
+  `include "brd_tb_cases.svh"
+  `include "brd_tb_perf.svh"
 
   // Main sequence
   initial begin

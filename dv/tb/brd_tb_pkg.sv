@@ -62,7 +62,9 @@ package brd_tb_pkg;
     WANT_DECODED_CONVERGED,
     WANT_FAILED,
     WANT_NOT_DECODED,
-    WANT_RETRY_CONVERGED
+    WANT_RETRY_CONVERGED,
+    WANT_DECODED,
+    WANT_RETRY
   } want_t;
 
   // Seeded generator for gaps, stalls and tags, so that every simulator sees
@@ -151,15 +153,10 @@ package brd_tb_pkg;
     );
   endfunction
 
-  // Decodes the slot with the sector's setting and copies the input beats,
-  // the expected data beats and the expected status into the record. The
-  // ignored bits of every input beat are filled from the generator to show
-  // that the block ignores them.
-  function automatic int model_decode(input brd_tb_sector sector, input int slot,
-                                      input brd_tb_rng rng);
+  // Decodes the slot with the sector's setting and fills in the expected
+  // data beats and status, leaving the input beats alone
+  function automatic int model_expect(input brd_tb_sector sector, input int slot);
     int rc;
-    bit [IN_W-1:0] beat;
-
     brd_model_set_framing(slot, sector.beats_sent, int'(sector.length_error));
     rc = brd_model_decode(
         slot,
@@ -172,6 +169,22 @@ package brd_tb_pkg;
     );
     if (rc < 0) return rc;
 
+    sector.data = new[BEATS_OUT];
+    foreach (sector.data[m]) sector.data[m] = brd_model_output_beat(slot, m);
+
+    // The model's beat after the data is the status beat
+    sector.status = status_t'(brd_model_output_beat(slot, BEATS_OUT));
+    return 0;
+  endfunction
+
+  // Decodes the slot and also copies the input beats into the record. The
+  // ignored bits of every input beat are filled from the generator to show
+  // that the block ignores them.
+  function automatic int model_decode(input brd_tb_sector sector, input int slot,
+                                      input brd_tb_rng rng);
+    bit [IN_W-1:0] beat;
+
+    if (model_expect(sector, slot) < 0) return -1;
     sector.beats = new[sector.beats_sent];
     foreach (sector.beats[m]) begin
       brd_model_input_beat(slot, m, beat);
@@ -179,12 +192,6 @@ package brd_tb_pkg;
       beat[191:190] = 2'(rng.next());
       sector.beats[m] = beat;
     end
-
-    sector.data = new[BEATS_OUT];
-    foreach (sector.data[m]) sector.data[m] = brd_model_output_beat(slot, m);
-
-    // The model's beat after the data is the status beat
-    sector.status = status_t'(brd_model_output_beat(slot, BEATS_OUT));
     return 0;
   endfunction
 
@@ -194,6 +201,8 @@ package brd_tb_pkg;
       WANT_FAILED: return !status.converged;
       WANT_NOT_DECODED: return status.converged && status.iterations == 0;
       WANT_RETRY_CONVERGED: return status.converged && status.retry;
+      WANT_DECODED: return status.iterations != 0;
+      WANT_RETRY: return status.retry;
       default: return 1'b1;
     endcase
   endfunction

@@ -11,6 +11,7 @@ localparam real EBN0_CLEAN = 12.0;
 localparam bit SMALL_CODE = Z <= 64;
 
 localparam int FLIP_SYMBOLS = 8;
+// The formal configuration has only 16 symbols, so its burst is shorter
 localparam int BURST_LENGTH = 64;
 localparam int LOW_RELIABILITY = 4;
 
@@ -72,8 +73,8 @@ function automatic brd_tb_sector burst_sector(input setting_t setting);
   sector.seed = model_seed;
   model_seed++;
   sector.tag = TAG_W'(test_rng.next());
-  sector.burst_start = int'(test_rng.below(N - BURST_LENGTH));
-  sector.burst_length = BURST_LENGTH;
+  sector.burst_length = N > 2 * BURST_LENGTH ? BURST_LENGTH : N / 4;
+  sector.burst_start = int'(test_rng.below(N - sector.burst_length));
   if (model_build(sector, MODEL_SLOT) < 0) test_fail_now("model refused a burst sector");
   redecode_sector(sector);
   return sector;
@@ -247,10 +248,11 @@ task automatic test_framing();
   finish_test();
 endtask
 
-// Resets under traffic, each followed by an APB access in the first cycle
-// out of reset and a check that the block works again: one sector decoding
-// with the next half loaded, a status beat held by back-pressure, and a
-// first sector half loaded
+// Resets under traffic: one sector decoding with the next half loaded, a
+// status beat held by back-pressure, a sector halfway through its data
+// beats, and a first sector half loaded. After each the three ports are used
+// in the first cycle out of reset, and clean and decoded sectors must come
+// out right.
 task automatic test_reset_mid();
   setting_t setting;
   int beats_before;
@@ -274,6 +276,11 @@ task automatic test_reset_mid();
   sink_mode = SINK_RANDOM;
   reset_and_recover(setting);
 
+  // Halfway through the data beats
+  send(converging_sector(setting));
+  while (scoreboard.beat_index < BEATS_OUT / 2) @(posedge clk);
+  reset_and_recover(setting);
+
   // First sector half loaded
   beats_before = beats_accepted;
   send(converging_sector(setting));
@@ -282,22 +289,44 @@ task automatic test_reset_mid();
   finish_test();
 endtask
 
+// Checks the first cycle out of reset: an input beat is taken, the output
+// is ready with nothing to send, and the APB setup phase is on the bus
+task automatic check_first_cycle();
+  @(posedge clk);
+  if (!(s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1))
+    protocol_error("no input beat taken in the first cycle after reset");
+  if (m_axis_tready !== 1'b1 || m_axis_tvalid !== 1'b0)
+    protocol_error(
+        $sformatf(
+        "output ready %b valid %b in the first cycle after reset", m_axis_tready, m_axis_tvalid));
+  if (!(apb_psel === 1'b1 && apb_penable === 1'b0))
+    protocol_error("no APB setup phase in the first cycle after reset");
+endtask
+
+// A clean sector is offered from the first cycle. Its status does not
+// depend on the registers, so it may be taken up before or after the
+// reprogramming below.
 task automatic reset_and_recover(input setting_t setting);
   logic [31:0] rdata;
   logic error;
   $display("reset at cycle %0d with %0d beats accepted", cycle, beats_accepted);
-  apply_reset(3);
+  sink_mode = SINK_READY;
+  apply_reset(3, clean_sector(RESET_SETTING));
+  fork
+    check_first_cycle();
+  join_none
   apb_access(1'b0, REG_ID, '0, 4'h0, rdata, error);
   if (rdata !== ID_VALUE || error !== 1'b0)
     protocol_error($sformatf(
                    "ID read in the first cycle after reset gave 0x%08h pslverr %0d", rdata, error));
+  sink_mode = SINK_RANDOM;
   expect_read(REG_OFFSET, DEFAULT_OFFSET, 1'b0, "OFFSET after reset");
   expect_read(REG_LIMIT, DEFAULT_LIMIT, 1'b0, "LIMIT after reset");
   expect_read(REG_CTRL, 32'h0, 1'b0, "CTRL after reset");
   check_counters();
 
-  // Nothing of the aborted sectors may come out
-  repeat (2 * BEATS_OUT + 100) @(posedge clk);
+  // Anything left of the aborted sectors would meet the scoreboard ahead
+  // of the clean sector's beats
   program_setting(setting);
   send(clean_sector(setting));
   send(converging_sector(setting));
@@ -524,6 +553,12 @@ task automatic run_test();
     "reg_update": test_reg_update();
     "regs": test_regs();
     "random": test_random();
+    "no_converge": test_no_converge();
+    "retry_offset": test_retry_offset();
+    "reg_decode": test_reg_decode();
+    "perf_fixed": test_perf_fixed();
+    "perf_mixed": test_perf_mixed();
+    "perf_alternating": test_perf_alternating();
     default: test_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
