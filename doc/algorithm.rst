@@ -122,4 +122,4 @@ The floating-point mode of the C model follows the same schedule, stop rule and 
 Channel model
 -------------
 
-The testbench and the error-rate runs use BPSK over AWGN. Bit b of a symbol x is (x >> b) & 1 and is sent as +1 for 0 and -1 for 1. For a noise variance sigma^2 = 1 / (2 * (K/N) * 10^(EbN0/10)) each received bit y gives L_b = 2 * y / sigma^2. The hard decision z has bit b set where L_b < 0, and R(eta) is the sum of |L_b| over the bits set in eta, added in ascending bit order. The 6-bit channel reliability is min(63, floor(R(eta) * QSCALE + 0.5)) with QSCALE = 2 unless a run states otherwise.
+The testbench and the error-rate runs use BPSK over AWGN. Bit b of a symbol x is (x >> b) & 1 and is sent as +1 for 0 and -1 for 1. For a noise variance sigma^2 = 1 / (2 * (K/N) * 10^(EbN0/10)) each received bit y gives L_b = 2 * y / sigma^2. The hard decision z has bit b set where L_b < 0, and R(eta) is the sum of the magnitudes of L_b over the bits set in eta, added in ascending bit order. The 6-bit channel reliability is min(63, floor(R(eta) * QSCALE + 0.5)) with QSCALE = 2 unless a run states otherwise.
