@@ -308,6 +308,29 @@ module brd_out
     end
   end
 
+  // Counter events
+  // The counters take the status beat one cycle late, because the handshake
+  // depends on m_axis_tready, which arrives late in the cycle, and a 32-bit
+  // increment behind it misses the clock.
+  logic count_done;
+  logic count_failed;
+  logic count_length_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_done <= 1'b0;
+    end else begin
+      count_done <= status_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (status_fire) begin
+      count_failed       <= !sector.converged;
+      count_length_error <= sector.length_error;
+    end
+  end
+
   brd_out_regs u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -324,9 +347,9 @@ module brd_out
       .decode_active      (term_out_decode_active),
       .output_active      (sector_active),
       .buffer_busy        (in_out_buffer_busy),
-      .status_done        (status_fire),
-      .status_failed      (!sector.converged),
-      .status_length_error(sector.length_error),
+      .status_done        (count_done),
+      .status_failed      (count_failed),
+      .status_length_error(count_length_error),
       .out_term_regs      (out_term_regs)
   );
 
