@@ -27,22 +27,22 @@ The minimum input delay stands for the shortest path from a flop of the neighbou
 Results at the shipped size
 ---------------------------
 
-``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The shipped size has been synthesized twice, before and after the repairs of the next section.
+``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The shipped size was synthesized before and after the repairs of the next section, and once more on the RTL as it ships, after the counter changes described there.
 
-=================================================  ====================  ====================  ====================
-figure                                             first run             second run            make target
-=================================================  ====================  ====================  ====================
-worst setup slack, before repair                   -206.5 ps             -257.3 ps             ``make synth``
-total negative slack, before repair                -1,065.6 ps           -24,108.2 ps          ``make synth``
-worst setup slack, estimate after layout repair    +4 ps                 -133 ps               ``make synth``
-cells                                              1,083,777             1,079,075             ``make synth``
-registers                                          178,824               180,733               ``make synth``
-area                                               806,881 um2           807,494 um2           ``make synth``
-area of the macros                                 661,919 um2           661,919 um2           ``make synth-report``
-fakeram7_256x256                                   208                   208                   ``make synth-report``
-fakeram7_64x256                                    59                    59                    ``make synth-report``
-run time                                           274 s of CPU, 4.4 GB  255 s of CPU, 4.8 GB  ``make synth``
-=================================================  ====================  ====================  ====================
+===============================================  ====================  ====================  ====================  =====================
+figure                                           first run             second run            shipped RTL           make target
+===============================================  ====================  ====================  ====================  =====================
+worst setup slack, before repair                 -206.5 ps             -257.3 ps             -102.0 ps             ``make synth``
+total negative slack, before repair              -1,065.6 ps           -24,108.2 ps          -1,626.9 ps           ``make synth``
+worst setup slack, estimate after layout repair  +4 ps                 -133 ps               +9 ps                 ``make synth``
+cells                                            1,083,777             1,079,075             1,076,812             ``make synth``
+registers                                        178,824               180,733               180,735               ``make synth``
+area                                             806,881 um2           807,494 um2           807,488 um2           ``make synth``
+area of the macros                               661,919 um2           661,919 um2           661,919 um2           ``make synth-report``
+fakeram7_256x256                                 208                   208                   208                   ``make synth-report``
+fakeram7_64x256                                  59                    59                    59                    ``make synth-report``
+run time                                         274 s of CPU, 4.4 GB  255 s of CPU, 4.8 GB  270 s of CPU, 4.8 GB  ``make synth``
+===============================================  ====================  ====================  ====================  =====================
 
 The first run took six minutes of wall time and the second 81 s, both on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
 
@@ -80,7 +80,9 @@ The repair keeps the latency. In stage 7 each symbol's row is decoded into a one
 
 The APB response was the worst endpoint of the layout at Z = 32 (see below). It is now decoded in the setup phase, when PADDR, PWRITE, PWDATA and PSTRB are already valid, and registered, so PRDATA and PSLVERR leave from flops in the access phase without a wait state. The response flops hold zero outside the access phase. They have no reset and load in every cycle, so an access that waits out a reset still answers with the reset values. A counter read captures the count that the access phase holds, which is the current count plus a status beat accepted in the setup cycle, and STATUS is sampled in the setup cycle. Writes still take effect at the end of the access phase.
 
-Neither of the two repaired paths is among the five worst endpoints of the second run, but that run misses the clock by 257.3 ps on a path that the APB change brought in. It starts at ``m_axis_tready`` and ends at the counters of ``brd_out_regs`` (the five worst endpoints, -246.1 to -257.3 ps). The count ahead of the setup phase was written as the count plus the status beat, and synthesis built that sum as a ripple carry behind the late status beat. The RTL now lets the status beat select between the count and its increment, so the increment depends on flops only, as it did before the change. That form has been simulated but not synthesized, so the shipped size is not yet shown to meet 480 MHz.
+Neither of the two repaired paths is among the five worst endpoints of the second run, but that run missed the clock by 257.3 ps on a path that the APB change brought in. It started at ``m_axis_tready`` and ended at the counters of ``brd_out_regs``, because the count ahead of the setup phase was written as the count plus the status beat. A run with the status beat selecting between the count and its increment still missed by 388 ps on the same path, since the accept depends on ``m_axis_tready``, which arrives at 30% of the period. The counters now take the status beat one cycle after it is accepted (``count_done`` in ``brd_out``), so the handshake no longer reaches them.
+
+The RTL as it ships still misses 480 MHz before repair, by 102.0 ps. Every one of its worst endpoints is a bit of ``sector_count``, on a path from ``count_done`` through the 32-bit increment, which synthesis builds as a ripple chain of about 30 gates, and the select of the clear. Synthesis estimates +9 ps after a layout's repair, but that is not a margin to rely on. The fix is to split each counter into two halves with a registered carry. We stopped after the second attempt at the clock, so this path is left as a known issue of the shipped size.
 
 Layout at Z = 32, P = 8
 -----------------------
@@ -112,4 +114,4 @@ The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to ou
 What was run
 ------------
 
-The figures above come from two ``make synth`` and two ``make pnr`` runs. The first synthesis and both layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, and the counter select that replaced it has not been synthesized. The layout figures are those of the second layout run. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.
+The figures above come from four ``make synth`` runs and two ``make pnr`` runs. The first synthesis and both layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and the last on the RTL as it ships. The layout figures are those of the second layout run, and the layout has not been repeated on the shipped RTL. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.
