@@ -111,6 +111,7 @@ help:
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
 	echo "make perf            200-sector cycle and throughput runs of the default build"
+	echo "make formal          every proof of formal/ at the formal configuration"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -376,3 +377,6 @@ include syn/syn.mk
 
 # Performance runs of the default build
 include dv/perf.mk
+
+# Proofs at the formal configuration
+include formal/formal.mk

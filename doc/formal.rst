@@ -1,0 +1,111 @@
+Formal verification
+===================
+
+We prove the ordering, hazard and bound properties of the decoder with SymbiYosys at a configuration small enough for the solvers: Z = 4, P = 2, NB_COLS = 4, N_M = 4 and W_M = 6, with the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``. Each proof is a wrapper ``formal/brd_formal_<name>.sv`` around the fewest units that hold the property. The units it leaves out are replaced by free inputs, kept to the rules that :doc:`units` and :doc:`interface` give those units, so a proof covers every behaviour the contracts allow and not only the ones the real neighbours produce. The wrappers reset the units in the first cycle and never again.
+
+At this configuration a sector has 16 symbols in 8 input beats and 4 information symbols in one output beat. A layer is two groups of four columns, the round trip is 31 cycles, and there are six extrinsic banks.
+
+Running the proofs
+------------------
+
+``make formal`` runs every proof listed in ``formal/formal.mk`` two at a time, prints one line per proof and a closing count, and fails if any proof fails::
+
+    PASS sched_hazard [302 s]
+    FAIL vnu_order (undecided after 120 s) [120 s]
+    6 passed, 1 failed
+
+Each proof has a wall-clock limit in ``formal/formal.mk``. A proof still running at its limit is undecided and counts as failed. The logs and work folders are in ``build/formal``. Most proofs have a second task that asks the solver for a trace reaching the checked events (a fourth sector report, a second status beat, a layer-1 APP read), which shows that the assumptions do not rule the checks out. A proof passes only if both tasks pass.
+
+==============  ==============  ==========================================================  ======================  =========
+proof           units           what is proved                                              method                  time
+==============  ==============  ==========================================================  ======================  =========
+vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   14 s
+                                saturation and carries fill = min(last + offset, MSG_MAX)
+vnu_rank        brd_vnu_sort    no two field elements get the same rank                     PDR, unbounded          24 s
+vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    PDR                     undecided
+                                their elements, and no element left out ahead of the last
+                                slot
+sched_hazard    brd_sched       no APP read before the previous layer's write to that       bounded, 135 cycles     302 s
+                                symbol is retired, and an iteration ends within 120 cycles
+ingest_order    brd_in          sectors reported loaded in input order with their tags and  PDR, unbounded          182 s
+                                length errors, in buffer turn, each to a free buffer
+term_order      brd_term        one result per reported sector, in order, held until        k-induction, 20 steps   132 s
+                                taken, and a stop decision within 12 cycles of an
+                                iteration's end
+out_order       brd_out         one status beat per result, in order, after exactly its     PDR, unbounded          5 s
+                                data beats, the buffer released next, all within 10 cycles
+                                of the take when the output is not held
+==============  ==============  ==========================================================  ======================  =========
+
+The times were measured on an otherwise idle 8-core machine. PDR times vary from run to run (ingest_order took between 125 and 320 seconds). Run two at a time, the set took 7.5 minutes.
+
+V2C lists
+---------
+
+The wrapper drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 14 steps with two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start.
+
+Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
+
+Sorting is the hard part. brd_vnu_sort ranks each element by counting the elements ahead of it, and a proof that the ranks order the list needs a counting argument that SAT-based engines find very hard. We prove, on the sort alone with a free message in every cycle, that no two elements share a rank (vnu_rank), so no list slot is claimed twice. The full order (vnu_order) is stated on the same wrapper, with ``BRD_FORMAL_SORT_ORDER`` defined, as three groups of small assertions: consecutive slots in strictly increasing (value, element) order, each slot value equal to the value of its element, and every element left out ranked after the last slot. PDR and a bounded check of a single sort with yices each ran 20 minutes without an answer, and bitwuzla, the bounded engine of ABC and its SAT sweeping gave none within five minutes. It stays in ``make formal`` and fails there as undecided. The list order is checked in simulation by the ``a_list_sorted`` and ``a_list_distinct`` assertions of the brd_vnu checker.
+
+Layer hazards
+-------------
+
+brd_sched runs against a model of the retire side that follows the datapath timing of :doc:`units`: the output phase of a group starts LAT_LAST_TO_RETIRE cycles after its last column is issued, retires one column a cycle, writes the APP LAT_MEM_WRITE cycles later and shows the write on the retire pointer one cycle after that. brd_term is replaced by free start, continue and stop pulses that keep the handshake (a start only between attempts, one decision after each iteration end), and the staging flag is free.
+
+The wrapper watches one symbol, a free constant, so the proof holds for every symbol. It records the sequence number of the layer that last wrote the symbol, and in the cycle each APP read reaches the RAM it checks that the symbol was written by the layer before (sequence number one less) in an earlier cycle. Reads of the first layer of an attempt come from the channel buffer and are not checked. The same run checks that an iteration ends within 120 cycles of its start or continue pulse, not counting cycles in which the staging is busy, and that the model's output phases never overlap.
+
+PDR did not close this proof in ten minutes, so it is a bounded check of 135 cycles from reset. An iteration takes about 120 cycles here, so an attempt started in the first cycles after reset has its whole first iteration inside the depth, and every read of its layers 1 and 2 is checked, for every start time, decision time and staging pattern that fits. The iteration bound is checked for iterations that start by cycle 14. Later iterations start from the same drained pipeline, so they repeat the interlock cases of the first, but that argument is not part of the proof, and the 8-bit sequence number wraps only after 256 layers, far beyond the depth. The brd_sched checker asserts the same hazard rule in every simulation.
+
+Sector order
+------------
+
+The order from the input stream to the output stream is proved unit by unit. What each proof assumes of brd_in, brd_term and brd_out is asserted by the proof of that unit, and what it assumes of the scheduler and the datapath is fixed by the contracts of :doc:`units`, so the three together give the end-to-end rule.
+
+* ingest_order: brd_in with a free input stream that holds an offered beat until it is taken, and free releases of loaded buffers, one at a time and in load order. The wrapper frames the stream by the rules of :doc:`interface` (a sector ends at tlast or at its eighth beat) and checks every sector report against the oldest framed sector: its tag, its length error (early or missing tlast), the buffer turn 0, 1, 2, and that the buffer is not holding an unreleased sector.
+* term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 20 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline). The same run proves that a continue or stop decision comes within 12 cycles of the end of an iteration.
+* out_order: brd_out with results offered by a free source that holds each until it is taken, and free hard-decision, channel and APB inputs. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output.
+
+The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free.
+
+Tags are compared on bit 0 only. No unit reads a tag, so every bit travels the path of bit 0, and a free bit 0 is enough to show any sector lost, repeated or swapped. The syndrome counts of brd_term (``select_count`` and ``work_count``) and the data beat of brd_out are cut points, free in every cycle, so converged, failed and not-decoded sectors all occur.
+
+Sector latency
+--------------
+
+An end-to-end latency property on brd_term and brd_out did not close with PDR in 15 minutes, and a bounded check deep enough for three sectors with retries was far too slow, so the bound is put together by hand from proved parts. With the output never held:
+
+============================================================  ======  ==============================
+part                                                          cycles  proved by
+============================================================  ======  ==============================
+sector report to its loaded flag in brd_term (load pipeline)  10      fixed pipeline of brd_term
+start or continue pulse to iteration end, staging free        I=120   sched_hazard (first iteration)
+iteration end to the continue or stop decision                S=12    term_order
+result taken to buffer release                                O=10    out_order
+============================================================  ======  ==============================
+
+brd_term decodes one sector at a time, in order, and takes the next one only once its result register is empty. A newly loaded sector has at most two sectors ahead of it, one per other channel buffer. Each sector costs at most (L + R) iterations of I + S cycles, where L is the iteration limit and R the retry limit (0 without retry), plus four cycles for the take, the start and a retry start, plus up to O cycles waiting for brd_out to take the result and up to O cycles of staging wait in the first iteration. So from its report a sector's buffer is released within
+
+    B = 10 + 3 * ((L + R) * (I + S) + 2 * O + 4) + O cycles,
+
+which at the formal configuration and the default registers (L = 20, no retry) is 8,012 cycles, and 15,932 with a retry at limit 20. The parts are proved at the formal configuration only, I for the first iteration only, and the sum is ours, not a solver's.
+
+Assumptions and cut points
+--------------------------
+
+=============  ==========================================================================================
+proof          assumptions
+=============  ==========================================================================================
+vnu_list       old C2V with the APP words, layer below 3, commands only after a start, offset only when drained
+sched_hazard   start only between attempts, one continue or stop after each iteration end, buffer below 3
+ingest_order   an offered input beat is held until taken, releases in load order and one at a time
+term_order     reports in buffer turn, only to a buffer whose last result was taken, and the decoder model
+out_order      an offered result is held until taken
+=============  ==========================================================================================
+
+Every proof starts from reset and sees no later reset, so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
+
+Simulation counterparts
+-----------------------
+
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration: the list head, order, distinct deviations, range and a fill at or above the last value in the brd_vnu checker, the layer hazard and the sub-bank rule in the brd_sched checker, result order and the result handshake in the brd_term checker, and the status order, data beat count and release in the brd_out checker. The exact fill rule, the iteration, decision and output bounds, and the tags and length errors of the input framing are not asserted in the checkers.
