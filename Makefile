@@ -255,6 +255,8 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
   item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
   item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 3 * $$build_limit )); \
+  $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
+    $$(( $(call formal_limit,$(name)) + 120 ));) \
 fi; \
 item 12-tables "tables-check" "$(RUN_MAKE) tables-check" "" $$build_limit; \
 item 13-model "model self-tests" "$(RUN_MAKE) -C $(MODEL_DIR) check" "" $$build_limit; \

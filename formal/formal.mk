@@ -33,7 +33,7 @@ FORMAL_SUBMAKE = $(MAKE) -f $(FORMAL_MAKEFILE) SHELL=/bin/bash FORMAL_BUILD_DIR=
 formal:
 	mkdir -p $(FORMAL_BUILD_DIR)
 	rm -f $(FORMAL_BUILD_DIR)/*.result
-	$(FORMAL_SUBMAKE) -j$(FORMAL_JOBS) formal-run
+	$(FORMAL_SUBMAKE) -k -j$(FORMAL_JOBS) formal-run || true
 	$(FORMAL_SUBMAKE) formal-summary
 
 formal-run: $(addprefix formal-,$(FORMAL_NAMES))
@@ -71,7 +71,8 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	  fi; \
 	fi; \
 	seconds=$$(( $$(date +%s) - start )); \
-	echo "$$verdict $*$${reason:+ ($$reason)} [$$seconds s]" | tee $(FORMAL_BUILD_DIR)/$*.result
+	echo "$$verdict $*$${reason:+ ($$reason)} [$$seconds s]" | tee $(FORMAL_BUILD_DIR)/$*.result; \
+	[ $$verdict = PASS ]
 
 formal-summary:
 	passed=0; failed=0; \
