@@ -102,7 +102,7 @@ offset   name                access  reset       fields
 0x024    LENGTH_ERROR_COUNT  RO      0           status beats sent with length_error high
 =======  ==================  ======  ==========  ===============================================
 
-The read data and PSLVERR are formed in the setup phase of an access and held in flops for the access phase, so a read of STATUS shows the block as it was in the setup phase, one cycle before the access phase. A counter read returns the count of the access phase. A counter counts in the cycle after a status beat is accepted on the output and wraps at 2^32. A clear in the same cycle as an increment leaves the counter at 1, so no sector is lost from the count.
+The read data and PSLVERR are formed in the setup phase of an access and held in flops for the access phase, so a read of STATUS shows the block as it was in the setup phase, one cycle before the access phase. A counter read returns the count held in its access phase. A counter takes a status beat in the cycle after the beat is accepted on the output and wraps at 2^32. For a status beat accepted in cycle t (m_axis_tvalid, m_axis_tready and m_axis_tlast high), a read whose access phase is cycle t + 2 or later includes the beat, and one whose access phase is cycle t + 1 or earlier does not. A write of CLEAR whose access phase is cycle c empties the counters of every beat accepted up to cycle c - 2 and keeps a beat accepted in cycle c - 1, which a counter takes in cycle c together with the clear. Such a counter then holds 1, so no sector is lost from the count.
 
 The decoder samples OFFSET, LIMIT, CTRL.RETRY_EN, RETRY_OFFSET and RETRY_LIMIT once for each sector, in the cycle the decoder takes the sector up, which is the cycle it decides either to start the first attempt or, for a sector that is not decoded, to report it at once. The sample takes the values held at the start of that cycle, so a write in the same cycle applies from the next sector on. A write never changes a sector already started.
 

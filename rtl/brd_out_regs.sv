@@ -50,8 +50,11 @@ module brd_out_regs
   localparam int STATUS_DECODING = 0;
   localparam int STATUS_OUTPUT = 1;
   localparam int STATUS_BUSY_LSB = 8;
+  localparam int NUM_COUNTERS = 3, HALF_W = COUNT_W / 2;
+  localparam int SECTORS = 0, FAILURES = 1, LENGTH_ERRORS = 2;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [HALF_W-1:0] half_t;
 
   // Held values
   logic retry_enable;
@@ -59,12 +62,9 @@ module brd_out_regs
   iter_t limit;
   msg_t retry_offset;
   iter_t retry_limit;
-  count_t sector_count;
-  count_t failure_count;
-  count_t length_error_count;
-  count_t sector_count_ahead;
-  count_t failure_count_ahead;
-  count_t length_error_count_ahead;
+  half_t count_low[NUM_COUNTERS];
+  half_t count_high[NUM_COUNTERS];
+  count_t count_ahead[NUM_COUNTERS];
 
   logic access;
   logic aligned;
@@ -117,24 +117,36 @@ module brd_out_regs
         read_word = 32'(retry_limit);
       end
       REG_STATUS: read_word = status_word;
-      REG_SECTOR_COUNT: read_word = sector_count_ahead;
-      REG_FAILURE_COUNT: read_word = failure_count_ahead;
-      REG_LENGTH_ERROR_COUNT: read_word = length_error_count_ahead;
+      REG_SECTOR_COUNT: read_word = count_ahead[SECTORS];
+      REG_FAILURE_COUNT: read_word = count_ahead[FAILURES];
+      REG_LENGTH_ERROR_COUNT: read_word = count_ahead[LENGTH_ERRORS];
       default: mapped = 1'b0;
     endcase
   end
 
+  logic [31:0] strobe_mask;
+  logic [31:0] strobed_data;
+  logic ctrl_legal;
+
   always_comb begin
     for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      merged_word[8*byte_index+:8] = apb_pstrb[byte_index] ? apb_pwdata[8*byte_index+:8] :
-          read_word[8*byte_index+:8];
+      strobe_mask[8*byte_index+:8] = {8{apb_pstrb[byte_index]}};
     end
   end
 
+  assign strobed_data = apb_pwdata & strobe_mask;
+  assign merged_word  = strobed_data | (read_word & ~strobe_mask);
+
   // Legal values
+  // CTRL reads zero above RETRY_EN, so there its merged word is the strobed
+  // write data. We decode the clear from that and the address alone, because
+  // the merged word waits on the read select of the counters, and the clear
+  // must still reach every counter bit in the access phase.
+  assign ctrl_legal = strobed_data[31:CTRL_CLEAR+1] == '0;
+
   always_comb begin
     case (index)
-      REG_CTRL: merged_legal = merged_word[31:CTRL_CLEAR+1] == '0;
+      REG_CTRL: merged_legal = ctrl_legal;
       REG_OFFSET, REG_RETRY_OFFSET: merged_legal = merged_word[31:W_M] == '0;
       REG_LIMIT, REG_RETRY_LIMIT:
       merged_legal = merged_word[31:LIMIT_W] == '0 && merged_word[LIMIT_W-1:0] != '0;
@@ -143,7 +155,8 @@ module brd_out_regs
   end
 
   assign write_accept = access && apb_pwrite && mapped && writable && merged_legal;
-  assign counter_clear = write_accept && index == REG_CTRL && merged_word[CTRL_CLEAR];
+  assign counter_clear = access && apb_pwrite && aligned && index == REG_CTRL && ctrl_legal &&
+      strobed_data[CTRL_CLEAR];
 
   // Response
   // PREADY follows the synchronized reset, so an access completes from the
@@ -164,28 +177,40 @@ module brd_out_regs
 
   // Counters
   // A read answers with the count of the access phase. A clear needs an access
-  // phase, so the count ahead of the setup phase only adds the status beat. The
-  // status beat arrives late from the output port, so it selects between the
-  // count and its increment rather than entering the adder as a carry.
-  assign sector_count_ahead = status_done ? sector_count + 1'b1 : sector_count;
-  assign failure_count_ahead = status_done && status_failed ? failure_count + 1'b1 : failure_count;
-  assign length_error_count_ahead = status_done && status_length_error ?
-      length_error_count + 1'b1 : length_error_count;
+  // phase, so the count ahead of the setup phase only adds the status beat.
+  // Each counter is two halves of 16 bits, because a 32-bit increment misses
+  // the clock. The low half keeps a flag that it is all ones, set from a
+  // compare with all ones but one as it counts, so the carry into the high half
+  // comes from a flop and the count never lags.
+  logic [NUM_COUNTERS-1:0] count_step;
+  logic [NUM_COUNTERS-1:0] count_low_full;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sector_count <= '0;
-      failure_count <= '0;
-      length_error_count <= '0;
-    end else if (counter_clear || status_done) begin
-      sector_count <= counter_clear ? count_t'(status_done) : sector_count_ahead;
-      if (counter_clear || status_failed) begin
-        failure_count <= counter_clear ? count_t'(status_done && status_failed) :
-            failure_count_ahead;
-      end
-      if (counter_clear || status_length_error) begin
-        length_error_count <= counter_clear ? count_t'(status_done && status_length_error) :
-            length_error_count_ahead;
+  assign count_step[SECTORS] = status_done;
+  assign count_step[FAILURES] = status_done && status_failed;
+  assign count_step[LENGTH_ERRORS] = status_done && status_length_error;
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : gen_counter
+    logic carry;
+
+    assign carry = count_step[counter] && count_low_full[counter];
+    assign count_ahead[counter] = {
+      carry ? count_high[counter] + 1'b1 : count_high[counter],
+      count_step[counter] ? count_low[counter] + 1'b1 : count_low[counter]
+    };
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_low[counter] <= '0;
+        count_high[counter] <= '0;
+        count_low_full[counter] <= 1'b0;
+      end else if (counter_clear) begin
+        count_low[counter] <= half_t'(count_step[counter]);
+        count_high[counter] <= '0;
+        count_low_full[counter] <= 1'b0;
+      end else if (count_step[counter]) begin
+        count_low[counter] <= count_ahead[counter][HALF_W-1:0];
+        count_high[counter] <= count_ahead[counter][COUNT_W-1:HALF_W];
+        count_low_full[counter] <= count_low[counter] == ~half_t'(1);
       end
     end
   end
