@@ -195,7 +195,10 @@ module brd_tb;
         if (m_axis_tvalid === 1'b1 && $isunknown({m_axis_tdata, m_axis_tlast, m_axis_tuser}))
           protocol_error("unknown bits in a valid output beat");
         if (m_axis_tvalid && m_axis_tready) begin
-          if (m_axis_tlast === 1'b1) last_status_cycle = cycle;
+          if (m_axis_tlast === 1'b1) begin
+            last_status_cycle = cycle;
+            cover_status_beat(m_axis_tdata);
+          end
           scoreboard.check_beat(m_axis_tdata, m_axis_tlast, m_axis_tuser, cycle);
           if (scoreboard.failed_sectors >= MISMATCH_SECTOR_LIMIT) test_fail("output mismatch");
         end
@@ -474,6 +477,7 @@ module brd_tb;
     return sector_override > 0 ? sector_override : default_sectors;
   endfunction
 
+  `include "brd_tb_cover.svh"
   `include "brd_tb_tests.svh"
   `include "brd_tb_cases.svh"
   `include "brd_tb_perf.svh"

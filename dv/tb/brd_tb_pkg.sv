@@ -26,6 +26,83 @@ package brd_tb_pkg;
   localparam logic [11:0] REG_LENGTH_ERROR_COUNT = 12'h024;
   localparam logic [31:0] ID_VALUE = 32'h4252_4430;
   localparam int CTRL_RETRY_EN_BIT = 0;
+  localparam int CTRL_CLEAR_BIT = 1;
+  localparam logic [31:0] CTRL_READ_MASK = 32'h1;
+  localparam int REG_COUNT = 10;
+
+  // Register accesses by target, in address order
+  typedef enum int {
+    ACCESS_ID,
+    ACCESS_CTRL,
+    ACCESS_OFFSET,
+    ACCESS_LIMIT,
+    ACCESS_RETRY_OFFSET,
+    ACCESS_RETRY_LIMIT,
+    ACCESS_STATUS,
+    ACCESS_SECTOR_COUNT,
+    ACCESS_FAILURE_COUNT,
+    ACCESS_LENGTH_ERROR_COUNT,
+    ACCESS_UNMAPPED,
+    ACCESS_UNALIGNED
+  } register_access_t;
+
+  typedef enum int {
+    LEGALITY_LEGAL,
+    LEGALITY_ILLEGAL,
+    LEGALITY_UNSPECIFIED
+  } legality_t;
+
+  typedef enum int {
+    STROBES_FULL_LEGAL,
+    STROBES_FULL_ILLEGAL,
+    STROBES_PARTIAL_LEGAL,
+    STROBES_PARTIAL_ILLEGAL,
+    STROBES_ILLEGAL_MASKED,
+    STROBES_NONE
+  } strobe_merge_t;
+
+  function automatic register_access_t access_of(input logic [11:0] address);
+    if (address[1:0] != 2'b00) return ACCESS_UNALIGNED;
+    if (address[11:2] < REG_COUNT) return register_access_t'(int'(address[11:2]));
+    return ACCESS_UNMAPPED;
+  endfunction
+
+  // Reset values of the register map, by word index
+  function automatic logic [31:0] register_reset_value(input int index);
+    case (index)
+      0: return ID_VALUE;
+      3: return 32'd20;
+      4: return 32'd1;
+      5: return 32'd20;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // ID and the read-write registers read back what the testbench can predict
+  function automatic bit register_is_shadowed(input logic [11:0] address);
+    return access_of(address) <= ACCESS_RETRY_LIMIT;
+  endfunction
+
+  function automatic bit register_is_writable(input logic [11:0] address);
+    return access_of(address) inside {[ACCESS_CTRL : ACCESS_RETRY_LIMIT]};
+  endfunction
+
+  // Legality of the merged word of a write. The map gives a limit as bits 4:0
+  // without saying what set bits above them do, so such a word is left
+  // unchecked unless its limit field is 0.
+  function automatic legality_t register_legality(input logic [11:0] address,
+                                                  input logic [31:0] value);
+    case (access_of(address))
+      ACCESS_CTRL: return value[31:2] == '0 ? LEGALITY_LEGAL : LEGALITY_ILLEGAL;
+      ACCESS_OFFSET, ACCESS_RETRY_OFFSET:
+      return (value >> W_M) == 0 ? LEGALITY_LEGAL : LEGALITY_ILLEGAL;
+      ACCESS_LIMIT, ACCESS_RETRY_LIMIT: begin
+        if (value[4:0] == 5'd0) return LEGALITY_ILLEGAL;
+        return value[31:5] == '0 ? LEGALITY_LEGAL : LEGALITY_UNSPECIFIED;
+      end
+      default: return LEGALITY_ILLEGAL;
+    endcase
+  endfunction
 
   // Status beat
   typedef struct packed {
@@ -55,6 +132,78 @@ package brd_tb_pkg;
       retry_offset: DEFAULT_RETRY_OFFSET,
       retry_limit: DEFAULT_RETRY_LIMIT
   };
+
+  // Outcome of a status beat against the limit of its reported attempt
+  typedef enum int {
+    RESULT_NOT_DECODED,
+    RESULT_CONVERGED_IN_ONE,
+    RESULT_CONVERGED_BETWEEN,
+    RESULT_CONVERGED_AT_LIMIT,
+    RESULT_FAILED_AT_ONE,
+    RESULT_FAILED_BETWEEN,
+    RESULT_FAILED_AT_MAXIMUM,
+    RESULT_OTHER
+  } status_outcome_t;
+
+  typedef enum int {
+    RETRY_DISABLED,
+    RETRY_NOT_NEEDED,
+    RETRY_CONVERGED,
+    RETRY_FAILED,
+    RETRY_OTHER
+  } retry_result_t;
+
+  typedef enum int {
+    FRAMING_FULL,
+    FRAMING_EARLY,
+    FRAMING_ONE_BEAT,
+    FRAMING_MISSING
+  } framing_t;
+
+  typedef enum int {
+    BOUNDARY_DISTINCT,
+    BOUNDARY_TIE,
+    BOUNDARY_ZERO_TIE,
+    BOUNDARY_SATURATED_TIE
+  } boundary_t;
+
+  localparam int LIMIT_MAX = 31;
+
+  function automatic status_outcome_t status_outcome(input status_t status, input int limit);
+    if (status.iterations == 0) return status.converged ? RESULT_NOT_DECODED : RESULT_OTHER;
+    if (status.converged) begin
+      if (int'(status.iterations) == limit) return RESULT_CONVERGED_AT_LIMIT;
+      if (status.iterations == 1) return RESULT_CONVERGED_IN_ONE;
+      return RESULT_CONVERGED_BETWEEN;
+    end
+    if (int'(status.iterations) != limit) return RESULT_OTHER;
+    if (limit == 1) return RESULT_FAILED_AT_ONE;
+    if (limit == LIMIT_MAX) return RESULT_FAILED_AT_MAXIMUM;
+    return RESULT_FAILED_BETWEEN;
+  endfunction
+
+  // Values on both sides of the truncation boundary of a channel symbol: the
+  // n_m - 1 smallest of its 15 reliabilities are kept, after saturation to
+  // the message width
+  function automatic boundary_t boundary_of(input logic [93:0] symbol);
+    int values[15];
+    int value;
+    int position;
+    foreach (values[eta]) begin
+      value = int'(symbol[4+6*eta+:6]);
+      if (value > MSG_MAX) value = MSG_MAX;
+      position = eta;
+      while (position > 0 && values[position-1] > value) begin
+        values[position] = values[position-1];
+        position--;
+      end
+      values[position] = value;
+    end
+    if (values[N_M-2] != values[N_M-1]) return BOUNDARY_DISTINCT;
+    if (values[N_M-2] == 0) return BOUNDARY_ZERO_TIE;
+    if (values[N_M-2] == MSG_MAX) return BOUNDARY_SATURATED_TIE;
+    return BOUNDARY_TIE;
+  endfunction
 
   // Wanted outcome of a generated sector
   typedef enum int {
