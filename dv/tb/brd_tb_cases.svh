@@ -244,3 +244,237 @@ task automatic test_reg_decode();
   if (reg_sensitive == 0) test_fail("no sector showed which register values it sampled");
   finish_test();
 endtask
+
+// A failing sector whose tlast is missing, so that every counter moves on
+// its status beat
+function automatic brd_tb_sector failing_unframed_sector(input setting_t setting);
+  brd_tb_sector sector;
+  sector = failing_sector(setting);
+  sector.tlast_beat = -1;
+  sector.length_error = 1'b1;
+  sector.kind_name = "awgn_fail_missing_tlast";
+  redecode_sector(sector);
+  return sector;
+endfunction
+
+function automatic logic [11:0] counter_address(input int counter);
+  case (counter)
+    0: return REG_SECTOR_COUNT;
+    1: return REG_FAILURE_COUNT;
+    default: return REG_LENGTH_ERROR_COUNT;
+  endcase
+endfunction
+
+// Waits for a status beat held on the output
+task automatic wait_status_offered();
+  while (!(m_axis_tvalid === 1'b1 && m_axis_tlast === 1'b1)) @(posedge clk);
+endtask
+
+// One counter read or clear placed a number of cycles after the cycle in
+// which the held status beat is accepted. A counter counts in the cycle
+// after the acceptance, so its new value shows from the second cycle, and
+// a clear up to and including the cycle of the increment leaves 1.
+task automatic counter_event(input bit clear, input int counter, input int delay);
+  brd_tb_sector sector;
+  int counts_before[3];
+  bit moves[3];
+  int counts_after[3];
+  int want;
+  longint acceptance;
+  logic [31:0] rdata;
+  logic error;
+  sector = scoreboard.expected[0];
+  counts_before = '{scoreboard.sectors_done, scoreboard.failures_seen, scoreboard.length_errors_seen};
+  moves = '{1'b1, !sector.status.converged, sector.status.length_error};
+  check_counters();
+
+  // The release cycle is the one after this edge, and the beat is taken in
+  // the cycle after that
+  sink_release_cycle = cycle + 1;
+  acceptance = cycle + 2;
+  repeat (delay) @(posedge clk);
+  if (clear) apb_access(1'b1, REG_CTRL, 32'h1 << CTRL_CLEAR_BIT, 4'hF, rdata, error);
+  else apb_access(1'b0, counter_address(counter), '0, 4'h0, rdata, error);
+  @(posedge clk);
+  if (last_status_cycle != acceptance)
+    protocol_error($sformatf("status beat taken in cycle %0d, not in cycle %0d", last_status_cycle,
+                             acceptance));
+
+  if (!clear) begin
+    want = counts_before[counter] + (moves[counter] && delay >= 2 ? 1 : 0);
+    $display("counter 0x%03h read %0d cycles after the status beat of cycle %0d: %0d", counter_address(
+             counter), delay, acceptance, rdata);
+    if (error !== 1'b0 || rdata !== want)
+      protocol_error($sformatf(
+                     "counter 0x%03h read %0d cycles after the status beat of cycle %0d expected %0d seen 0x%08h pslverr %0d",
+                     counter_address(counter),
+                     delay,
+                     acceptance,
+                     want,
+                     rdata,
+                     error
+                     ));
+    return;
+  end
+
+  if (error !== 1'b0) protocol_error("CTRL clear refused");
+  foreach (counts_after[index]) counts_after[index] = moves[index] && delay <= 1 ? 1 : 0;
+  $display("clear %0d cycles after the status beat of cycle %0d, converged %0d: expecting %0d %0d %0d",
+           delay, acceptance, sector.status.converged, counts_after[0], counts_after[1], counts_after[2]);
+  scoreboard.sectors_done = counts_after[0];
+  scoreboard.failures_seen = counts_after[1];
+  scoreboard.length_errors_seen = counts_after[2];
+  check_counters();
+endtask
+
+// Counter reads in each of the cycles after a status beat is accepted, and
+// counter clears at, with and after the increment of a failed and of a
+// converged sector. The first status beat is held until the input is held
+// with three sectors in the block.
+localparam int COUNTERS = 3;
+localparam int READ_DELAYS = 4;
+localparam int CLEAR_DELAYS = 3;
+
+task automatic test_counter_timing();
+  setting_t setting;
+  longint deadline;
+  setting = setting_with(DEFAULT_OFFSET, 1, 0, DEFAULT_RETRY_OFFSET, DEFAULT_RETRY_LIMIT);
+  start_run(0, 0);
+  program_setting(setting);
+  sink_mode = SINK_HOLD_STATUS;
+  sink_release_cycle = -1;
+  repeat (COUNTERS * READ_DELAYS) send(failing_unframed_sector(setting));
+  repeat (CLEAR_DELAYS) begin
+    send(failing_unframed_sector(setting));
+    send(clean_sector(setting));
+  end
+
+  // All three channel buffers taken and the fourth sector held
+  wait_status_offered();
+  deadline = cycle + 4 * BEATS_IN + 1000;
+  while (!(sectors_in_block == 3 && input_position == 0 && s_axis_tvalid === 1'b1 &&
+           s_axis_tready === 1'b0)) begin
+    if (sectors_in_block == 3 && input_position > 0)
+      test_fail("a fourth sector was taken with three sectors in the block");
+    if (cycle > deadline) test_fail("input never held with three sectors in the block");
+    @(posedge clk);
+  end
+  repeat (20) @(posedge clk);
+  if (s_axis_tready !== 1'b0 || input_position != 0)
+    protocol_error("input taken with three sectors in the block");
+
+  for (int counter = 0; counter < COUNTERS; counter++) begin
+    for (int delay = 0; delay < READ_DELAYS; delay++) begin
+      wait_status_offered();
+      counter_event(1'b0, counter, delay);
+    end
+  end
+  for (int delay = 0; delay < CLEAR_DELAYS; delay++) begin
+    repeat (2) begin
+      wait_status_offered();
+      counter_event(1'b1, 0, delay);
+    end
+  end
+  sink_mode = SINK_RANDOM;
+  finish_test();
+endtask
+
+// Register values written ahead of each reset, all away from their reset
+// values
+function automatic logic [31:0] first_access_value(input int index);
+  case (index)
+    1: return 32'h1 | (32'h1 << CTRL_CLEAR_BIT);
+    2: return 32'd3;
+    3: return 32'd9;
+    4: return 32'd6;
+    5: return 32'd13;
+    default: return 32'h5;
+  endcase
+endfunction
+
+// An access on every register, read and write, in the first cycle after a
+// reset taken while the block is idle. Before each reset the registers hold
+// other values than their reset values, and before a counter read the
+// counters hold 1.
+task automatic test_first_access();
+  setting_t setting;
+  logic [11:0] address;
+  logic [31:0] value;
+  logic [31:0] want;
+  logic [31:0] rdata;
+  logic error;
+  bit writable;
+  setting = setting_with(5, 1, 1, 9, 2);
+  start_run(0, 0);
+  for (int index = 0; index < REG_COUNT; index++) begin
+    address = 12'(4 * index);
+    writable = register_is_writable(address);
+    for (int write = 0; write < 2; write++) begin
+      program_setting(setting);
+      if (write == 0 && address >= REG_SECTOR_COUNT) begin
+        send(failing_unframed_sector(setting));
+        wait_done();
+        check_counters();
+      end
+      $display("reset, then %s of 0x%03h in the first cycle", write ? "write" : "read", address);
+      apply_reset(3);
+      value = first_access_value(index);
+      apb_access(write != 0, address, value, 4'hF, rdata, error);
+      if (write == 0 && (rdata !== register_reset_value(index) || error !== 1'b0))
+        protocol_error($sformatf(
+                       "first-cycle read of 0x%03h gave 0x%08h pslverr %0d, expected 0x%08h",
+                       address,
+                       rdata,
+                       error,
+                       register_reset_value(index)
+                       ));
+      if (write != 0 && error !== !writable)
+        protocol_error($sformatf(
+                       "first-cycle write of 0x%03h gave pslverr %0d", address, error));
+
+      // Read back, STATUS included, which shows an idle block
+      want = register_reset_value(index);
+      if (write != 0 && writable) want = value & (address == REG_CTRL ? CTRL_READ_MASK : '1);
+      expect_read(address, want, 1'b0, "read after the first-cycle access");
+    end
+  end
+
+  // An unaligned read, and byte-strobe writes of legal bytes
+  expect_read(REG_LIMIT + 12'h2, 32'h0, 1'b1, "unaligned read");
+  apb_write_strobe(REG_OFFSET, 32'hFFFF_FF02, 4'b0001, error);
+  if (error !== 1'b0) protocol_error("OFFSET low-byte write refused");
+  apb_write_strobe(REG_RETRY_LIMIT, 32'h0000_000B, 4'b0011, error);
+  if (error !== 1'b0) protocol_error("RETRY_LIMIT two-byte write refused");
+  expect_read(REG_OFFSET, 32'h2, 1'b0, "OFFSET after low-byte write");
+  expect_read(REG_RETRY_LIMIT, 32'hB, 1'b0, "RETRY_LIMIT after two-byte write");
+
+  // The block still decodes
+  program_setting(setting);
+  send(clean_sector(setting));
+  send(failing_sector(setting));
+  finish_test();
+endtask
+
+// Outcomes that the other tests reach only by chance: a sector failing at a
+// limit of 1 with retry off, and with retry on, sectors converging in one
+// iteration and exactly at their limit, which need no retry
+localparam real EBN0_ONE_ITERATION = SMALL_CODE ? 4.5 : 5.5;
+localparam real EBN0_THREE_ITERATIONS = 4.4;
+localparam int OUTCOME_LIMIT = 3;
+
+task automatic test_outcomes();
+  setting_t setting;
+  start_run(10, 10);
+  setting = setting_with(DEFAULT_OFFSET, 1, 0, DEFAULT_RETRY_OFFSET, DEFAULT_RETRY_LIMIT);
+  program_setting(setting);
+  send(failing_sector(setting));
+  wait_done();
+
+  setting = setting_with(DEFAULT_OFFSET, OUTCOME_LIMIT, 1, DEFAULT_RETRY_OFFSET, 2);
+  program_setting(setting);
+  send(make_sector("awgn_1", BRD_SECTOR_AWGN, EBN0_ONE_ITERATION, setting, WANT_DECODED_CONVERGED,
+                   1));
+  send(make_sector("awgn_3", BRD_SECTOR_AWGN, EBN0_THREE_ITERATIONS, setting, WANT_DECODED_CONVERGED,
+                   OUTCOME_LIMIT));
+  finish_test();
+endtask
