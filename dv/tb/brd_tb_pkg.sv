@@ -354,6 +354,32 @@ package brd_tb_pkg;
     endfunction
   endclass
 
+  // Residue mod 15 of a row index by folding nibbles, since 16 = 1 mod 15
+  function automatic logic [3:0] mod15(input logic [11:0] value);
+    logic [5:0] sum1;
+    logic [4:0] sum2;
+    sum1 = 6'(value[3:0]) + 6'(value[7:4]) + 6'(value[11:8]);
+    sum2 = 5'(sum1[3:0]) + 5'(sum1[5:4]);
+    if (sum2 >= 5'd15) sum2 = sum2 - 5'd15;
+    if (sum2 >= 5'd15) sum2 = sum2 - 5'd15;
+    return sum2[3:0];
+  endfunction
+
+  // Edge coefficient alpha^((a + b*r) mod 15) of row r in block (layer, column)
+  function automatic gf_t edge_coef(input layer_t layer, input col_t column, input row_t row);
+    logic [3:0] exp_a;
+    logic [3:0] exp_b;
+    logic [3:0] row_mod;
+    logic [7:0] product;
+    logic [3:0] exponent;
+    exp_a = 4'(brd_code_pkg::CODE_EXP_A[layer][column]);
+    exp_b = 4'(brd_code_pkg::CODE_EXP_B[layer][column]);
+    row_mod = mod15(12'(row));
+    product = exp_b * row_mod;
+    exponent = mod15(12'(product) + 12'(exp_a));
+    return brd_gf_pkg::GF_EXP[exponent];
+  endfunction
+
 endpackage
 /* verilator lint_on DECLFILENAME */
 /* verilator lint_on UNUSEDSIGNAL */
