@@ -24,14 +24,23 @@ class Point:
         self.column = int(keys.get("n", "0"))
         self.kind = keys.get("t", "")
         self.comment = keys.get("o", "")
+        self.name = keys.get("h", "")
+        self.bin_type = keys.get("bin_type", "")
         self.span = parse_span(keys.get("S", ""))
         self.count = count
 
     def key(self):
-        return (self.file, self.line, self.column, self.kind, self.comment)
+        # Bins of a covergroup share a line and column, so their name tells them apart
+        name = self.name if self.kind == "covergroup" else ""
+        return (self.file, self.line, self.column, self.kind, self.comment, name)
 
     def lines(self):
         return self.span if self.span else [self.line]
+
+    def label(self):
+        if self.kind == "covergroup":
+            return f"{self.file}:{self.line} {self.name}"
+        return f"{self.file}:{self.line} {self.comment}"
 
 
 def parse_span(text):
@@ -42,29 +51,42 @@ def parse_span(text):
     return lines
 
 
-def read_points(path):
-    """Counts of one coverage file, summed over instances."""
-    points = {}
+def read_counts(path):
+    """Counts of one coverage file by the whole key, as the merge sees them."""
+    counts = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if not text or text.startswith("#"):
-                continue
-            match = pattern.match(text)
-            if not match:
-                sys.exit(f"{path}:{number}: line not understood: {text[:80]!r}")
-            keys = {}
-            for field in match.group(1).split("\x01"):
-                if field:
-                    name, _, value = field.partition("\x02")
-                    keys[name] = value
-            point = Point(keys, int(match.group(2)))
-            known = points.get(point.key())
-            if known:
-                known.count += point.count
-            else:
-                points[point.key()] = point
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                if not text or text.startswith("#"):
+                    continue
+                match = pattern.match(text)
+                if not match or "\x01f\x02" not in match.group(1) or "\x01t\x02" not in match.group(1):
+                    sys.exit(f"{path}:{number}: line not understood: {text[:80]!r}")
+                counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+    except (OSError, UnicodeDecodeError) as error:
+        sys.exit(f"{path}: cannot read: {error}")
+    if not counts:
+        sys.exit(f"{path}: no coverage points")
+    return counts
+
+
+def to_points(counts):
+    """Points of a set of counts, summed over instances."""
+    points = {}
+    for text, count in counts.items():
+        keys = {}
+        for field in text.split("\x01"):
+            if field:
+                name, _, value = field.partition("\x02")
+                keys[name] = value
+        point = Point(keys, count)
+        known = points.get(point.key())
+        if known:
+            known.count += point.count
+        else:
+            points[point.key()] = point
     return list(points.values())
 
 
@@ -163,6 +185,29 @@ def figures(points):
     )
 
 
+def split(points, exclusions, source):
+    """Points left after the exclusions, and the excluded ones with their rule."""
+    counted = []
+    excluded = []
+    for point in points:
+        rule = next((rule for rule in exclusions if rule.matches(point, source)), None)
+        if rule:
+            excluded.append((point, rule))
+        else:
+            counted.append(point)
+    return counted, excluded
+
+
+def summary(points):
+    lh, lt, bh, bt = figures(points)
+    return f"lines {lh}/{lt} {percent(lh, lt):5.1f}%, branches {bh}/{bt} {percent(bh, bt):5.1f}%"
+
+
+def group_of(run):
+    """Build folder of a run file, which names its configuration or bench."""
+    return Path(run).parent.parent.name
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("runs", nargs="*", help="coverage files of the runs")
@@ -171,12 +216,30 @@ def main():
     parser.add_argument("--rtl-dir", default="rtl")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--count-limit", type=int, default=10**8,
+                        help="highest believable count of one cover point in one run")
     parser.add_argument("--report", help="file for the list of uncovered lines and branches")
     parser.add_argument("--files", action="store_true", help="one line per file as well")
     args = parser.parse_args()
 
     if not args.runs:
         sys.exit("no coverage files to merge")
+    problems = []
+
+    # Every run file on its own, so that a bad one is named. Verilator has
+    # written the bins of a covergroup with two instances from unset memory, so
+    # a count that no run could reach marks the file as corrupt.
+    groups = defaultdict(dict)
+    for run in args.runs:
+        counts = read_counts(run)
+        for text, count in counts.items():
+            if "\x01t\x02covergroup" in text and count > args.count_limit:
+                point = to_points({text: count})[0]
+                problems.append(f"{run}: count {count} of {point.label()} is beyond any run, the file is corrupt")
+        merged = groups[group_of(run)]
+        for text, count in counts.items():
+            merged[text] = merged.get(text, 0) + count
+
     Path(args.merged).unlink(missing_ok=True)
     command = shlex.split(args.merge_command) + [args.merged] + args.runs
     result = subprocess.run(command, capture_output=True, text=True)
@@ -184,10 +247,14 @@ def main():
         sys.stdout.write(result.stdout + result.stderr)
         sys.exit(f"merge of {len(args.runs)} coverage files failed")
 
-    points = read_points(args.merged)
+    points = to_points(read_counts(args.merged))
     prefix = args.rtl_dir.rstrip("/") + "/"
-    code = [p for p in points if p.file.startswith(prefix) and p.kind in ("line", "branch")]
-    covers = [p for p in points if p.kind == "user"]
+
+    def is_code(point):
+        return point.file.startswith(prefix) and point.kind in ("line", "branch")
+
+    code = [p for p in points if is_code(p)]
+    covers = [p for p in points if p.kind in ("user", "covergroup")]
     if not code:
         sys.exit(f"no line or branch counts of {prefix} in {args.merged}")
 
@@ -199,21 +266,26 @@ def main():
 
     # Exclusions
     exclusions = read_exclusions(args.exclusions)
-    counted = []
-    excluded = []
-    for point in code:
-        rule = next((rule for rule in exclusions if rule.matches(point, source)), None)
-        if rule:
-            rule.used += 1
-            excluded.append((point, rule))
-        else:
-            counted.append(point)
-    problems = []
+    counted, excluded = split(code, exclusions, source)
+    for _, rule in excluded:
+        rule.used += 1
     for rule in exclusions:
         if not rule.used:
             problems.append(f"{rule.origin}: exclusion matches no coverage point")
 
-    # Figures by unit and in total
+    # Figures of each configuration or bench, then merged
+    width = max(len(name) for name in groups)
+    print("before and after exclusions")
+    for name in sorted(groups):
+        group_code = [p for p in to_points(groups[name]) if is_code(p)]
+        runs = sum(1 for run in args.runs if group_of(run) == name)
+        print(f"{name:<{width}}  before: {summary(group_code)}  ({runs} runs)")
+        print(f"{'':<{width}}  after:  {summary(split(group_code, exclusions, source)[0])}")
+    print(f"{'merged':<{width}}  before: {summary(code)}  ({len(args.runs)} runs)")
+    print(f"{'':<{width}}  after:  {summary(counted)}")
+    print()
+
+    # Figures by unit after exclusions
     by_unit = defaultdict(list)
     by_file = defaultdict(list)
     for point in counted:
@@ -229,12 +301,25 @@ def main():
         lh, lt, bh, bt = figures(group)
         print(f"{name:<{width}}  {lh:>6}/{lt:<6} {percent(lh, lt):5.1f}%  {bh:>6}/{bt:<6} {percent(bh, bt):5.1f}%")
     print(f"{len(excluded)} points excluded by {len(exclusions)} rules, {len(args.runs)} runs merged")
+    print()
 
-    # Cover statements of the bound checkers
-    missed = sorted((p for p in covers if p.count == 0), key=lambda p: (p.file, p.line))
-    print(f"cover statements: {len(covers) - len(missed)} hit, {len(missed)} missed")
-    for point in missed:
-        print(f"  missed {point.file}:{point.line} {point.comment}")
+    # Cover statements and covergroup bins, each summed over its instances.
+    # Ignored bins are listed but need no hit, and an illegal bin must stay at 0.
+    covers.sort(key=lambda p: (p.file, p.line, p.column, p.name, p.comment))
+    needed = [p for p in covers if p.bin_type not in ("ignore", "illegal")]
+    missed = [p for p in needed if p.count == 0]
+    illegal = [p for p in covers if p.bin_type == "illegal" and p.count > 0]
+    properties = sum(1 for p in needed if p.kind == "user")
+    print(f"cover points: {properties} cover statements and {len(needed) - properties} covergroup bins")
+    missed_keys = {point.key() for point in missed}
+    for point in covers:
+        note = f" ({point.bin_type} bin)" if point.bin_type else ""
+        if point.bin_type in ("ignore", "illegal"):
+            verdict = "      "
+        else:
+            verdict = "MISSED" if point.key() in missed_keys else "hit   "
+        print(f"  {verdict} {point.count:>10}  {point.label()}{note}")
+    print(f"cover points: {len(needed) - len(missed)} of {len(needed)} hit")
 
     # Every uncovered line and branch, for the next tests
     if args.report:
@@ -248,14 +333,17 @@ def main():
                              f"count {point.count} by {rule.origin}\n")
         print(f"uncovered lines and branches are listed in {args.report}")
 
+    lh, lt, bh, bt = figures(counted)
     if percent(lh, lt) < args.minimum:
         problems.append(f"line coverage {percent(lh, lt):.1f}% is below {args.minimum:g}%")
     if percent(bh, bt) < args.minimum:
         problems.append(f"branch coverage {percent(bh, bt):.1f}% is below {args.minimum:g}%")
-    if not covers:
-        problems.append("no cover statement was counted")
+    if not needed:
+        problems.append("no cover point was counted")
     if missed:
-        problems.append(f"{len(missed)} cover statements missed")
+        problems.append(f"{len(missed)} cover points never hit")
+    for point in illegal:
+        problems.append(f"illegal bin hit {point.count} times: {point.label()}")
     for problem in problems:
         print(f"FAILED: {problem}")
     if not problems:
