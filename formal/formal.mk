@@ -26,7 +26,9 @@ FORMAL_TARGETS := formal formal-run formal-summary $(addprefix formal-,$(FORMAL_
 FORMAL_SUBMAKE = $(MAKE) -f $(FORMAL_MAKEFILE) SHELL=/bin/bash FORMAL_BUILD_DIR=$(FORMAL_BUILD_DIR)
 
 .PHONY: $(FORMAL_TARGETS)
-.SILENT: $(FORMAL_TARGETS)
+ifndef VERBOSE
+.SILENT:
+endif
 
 # The proofs run in a make of this file alone, so that this file also works
 # without the Makefile around it

@@ -187,7 +187,7 @@ def run_one(row, timeout):
     with open(log) as handle:
         text = handle.read()
     seconds = time.time() - started
-    if "testbench build failed" in text:
+    if re.search(r"^testbench build failed", text, re.M):
         return f"FAIL {name}: does not build"
     if "time-out after" in text:
         return f"FAIL {name}: wall-clock time-out, which is no kill"
