@@ -27,24 +27,25 @@ The minimum input delay stands for the shortest path from a flop of the neighbou
 Results at the shipped size
 ---------------------------
 
-``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The shipped size was synthesized before and after the repairs of the next section, and once more on the RTL as it ships, after the counter changes described there.
+``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The table holds the runs before and after the repairs of the next section, the run with the counters one cycle behind the output port, the first attempt with the counters split into halves, and the RTL as it ships, which meets 480 MHz.
 
-===============================================  ====================  ====================  ====================  =====================
-figure                                           first run             second run            shipped RTL           make target
-===============================================  ====================  ====================  ====================  =====================
-worst setup slack, before repair                 -206.5 ps             -257.3 ps             -102.0 ps             ``make synth``
-total negative slack, before repair              -1,065.6 ps           -24,108.2 ps          -1,626.9 ps           ``make synth``
-worst setup slack, estimate after layout repair  +4 ps                 -133 ps               +9 ps                 ``make synth``
-cells                                            1,083,777             1,079,075             1,076,812             ``make synth``
-registers                                        178,824               180,733               180,735               ``make synth``
-area                                             806,881 um2           807,494 um2           807,488 um2           ``make synth``
-area of the macros                               661,919 um2           661,919 um2           661,919 um2           ``make synth-report``
-fakeram7_256x256                                 208                   208                   208                   ``make synth-report``
-fakeram7_64x256                                  59                    59                    59                    ``make synth-report``
-run time                                         274 s of CPU, 4.4 GB  255 s of CPU, 4.8 GB  270 s of CPU, 4.8 GB  ``make synth``
-===============================================  ====================  ====================  ====================  =====================
+===============================================  ==============  ===============  ==============  ==============  ==============  =====================
+figure                                           first run       second run       late counters   counter halves  shipped RTL     make target
+===============================================  ==============  ===============  ==============  ==============  ==============  =====================
+worst setup slack, before repair                 -206.5 ps       -257.3 ps        -102.0 ps       -56.3 ps        +32.0 ps        ``make synth``
+total negative slack, before repair              -1,065.6 ps     -24,108.2 ps     -1,626.9 ps     -510.1 ps       0               ``make synth``
+worst setup slack, estimate after layout repair  +4 ps           -133 ps          +9 ps           +4 ps           +11 ps          ``make synth``
+cells                                            1,083,777       1,079,075        1,076,812       1,076,790       1,076,588       ``make synth``
+registers                                        178,824         180,733          180,735         180,738         180,738         ``make synth``
+area                                             806,881 um2     807,494 um2      807,488 um2     807,524 um2     807,516 um2     ``make synth``
+area of the macros                               661,919 um2     661,919 um2      661,919 um2     661,919 um2     661,919 um2     ``make synth-report``
+fakeram7_256x256                                 208             208              208             208             208             ``make synth-report``
+fakeram7_64x256                                  59              59               59              59              59              ``make synth-report``
+CPU time                                         274 s           255 s            270 s           421 s           427 s           ``make synth``
+peak memory                                      4.4 GB          4.8 GB           4.8 GB          4.2 GB          4.2 GB          ``make synth``
+===============================================  ==============  ===============  ==============  ==============  ==============  =====================
 
-The first run took six minutes of wall time and the second 81 s, both on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
+The first run took six minutes of wall time and the second 81 s. The two runs on the split counters took about 10 and 9 minutes with four threads, under a heavy load from other jobs. All ran on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
 
 =========  ============================  =========================================================  =========
 unit       array                         organization                                               macros
@@ -55,19 +56,21 @@ brd_mem    row state                     16 lanes of 57 x 454 bits, 2 macros eac
 brd_vnu    extrinsic buffer              3 banks of 30 x 2,112 bits, 9 macros each                  27 fakeram7_64x256
 =========  ============================  =========================================================  =========
 
-=========  ===========  ===========
-unit       first run    second run
-=========  ===========  ===========
-brd_cnu    59,344       59,344
-brd_vnu    44,328       44,328
-brd_out    34,623       34,656
-brd_mem    22,079       22,079
-brd_term   17,850       19,726
-brd_in     412          412
-brd_sched  186          186
-=========  ===========  ===========
+The registers of the shipped RTL were counted by instance name in the netlist of ``make synth``. The two of brd_rst_sync are left out.
 
-Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes. The 1,909 registers that the second run adds are the row and buffer selects of the load-array read with its forwarding stage in brd_term (1,876) and the APB response in brd_out (33).
+=========  ===========  ===========  ===========
+unit       first run    second run   shipped RTL
+=========  ===========  ===========  ===========
+brd_cnu    59,344       59,344       59,344
+brd_vnu    44,328       44,328       44,328
+brd_out    34,623       34,656       34,661
+brd_mem    22,079       22,079       22,079
+brd_term   17,850       19,726       19,726
+brd_in     412          412          412
+brd_sched  186          186          186
+=========  ===========  ===========  ===========
+
+Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes. The 1,909 registers that the second run adds are the row and buffer selects of the load-array read with its forwarding stage in brd_term (1,876) and the APB response in brd_out (33). The counter halves add three, one carry flag for each counter.
 
 The APP words lost their stored hard decision and are 128 bits wide. A 285-word sub-bank still needs two fakeram7_256x256, which use 28% of their bits. The channel buffers use 27% of theirs and take 50% of the block's area, so they are the first place to look for area.
 
@@ -78,11 +81,27 @@ In the first run every path that missed the clock before repair lay in one stage
 
 The repair keeps the latency. In stage 7 each symbol's row is decoded into a one-hot select of Z bits, which is registered beside a one-hot buffer select, so the read in stage 8 is an AND-OR tree over the three arrays with no compare in front of it. At that point the array does not yet hold the write of the beat one stage ahead. Its values are forwarded when its buffer and one of its two rows match, and its clear is forwarded when it is the first beat of a sector. Both are registered beside the read and applied in stage 9, which is left with two XORs, a select and the zero tests. The last update of a sector still reaches the array and the count in the same cycle as before, so the sector-loaded event keeps its delay.
 
-The APB response was the worst endpoint of the layout at Z = 32 (see below). It is now decoded in the setup phase, when PADDR, PWRITE, PWDATA and PSTRB are already valid, and registered, so PRDATA and PSLVERR leave from flops in the access phase without a wait state. The response flops hold zero outside the access phase. They have no reset and load in every cycle, so an access that waits out a reset still answers with the reset values. A counter read captures the count that the access phase holds, which is the current count plus a status beat accepted in the setup cycle, and STATUS is sampled in the setup cycle. Writes still take effect at the end of the access phase.
+The APB response was the worst endpoint of the layout at Z = 32 (see below). It is now decoded in the setup phase, when PADDR, PWRITE, PWDATA and PSTRB are already valid, and registered, so PRDATA and PSLVERR leave from flops in the access phase without a wait state. The response flops hold zero outside the access phase. They have no reset and load in every cycle, so an access that waits out a reset still answers with the reset values. A counter read captures the count that the access phase holds, which is the current count plus a status beat that the counters take in the setup cycle, and STATUS is sampled in the setup cycle. Writes still take effect at the end of the access phase.
 
 Neither of the two repaired paths is among the five worst endpoints of the second run, but that run missed the clock by 257.3 ps on a path that the APB change brought in. It started at ``m_axis_tready`` and ended at the counters of ``brd_out_regs``, because the count ahead of the setup phase was written as the count plus the status beat. A run with the status beat selecting between the count and its increment still missed by 388 ps on the same path, since the accept depends on ``m_axis_tready``, which arrives at 30% of the period. The counters now take the status beat one cycle after it is accepted (``count_done`` in ``brd_out``), so the handshake no longer reaches them.
 
-The RTL as it ships still misses 480 MHz before repair, by 102.0 ps. Every one of its worst endpoints is a bit of ``sector_count``, on a path from ``count_done`` through the 32-bit increment, which synthesis builds as a ripple chain of about 30 gates, and the select of the clear. Synthesis estimates +9 ps after a layout's repair, but that is not a margin to rely on. The fix is to split each counter into two halves with a registered carry. We stopped after the second attempt at the clock, so this path is left as a known issue of the shipped size.
+With the counters one cycle behind, the run still missed by 102.0 ps. Every one of its worst endpoints was a bit of ``sector_count``, on a path from ``count_done`` through the 32-bit increment, which synthesis built as a ripple chain of about 30 gates, and the select of the clear. Each counter is now two halves of 16 bits with an increment each. The low half keeps a flag in a flop that it holds all ones, which is set when it counts from all ones but one, and the carry into the high half is that flag and the status beat. The high half therefore steps in the same cycle as the low half wraps, and the count never lags behind a single 32-bit counter, so reads and clears see exactly the counts they did before.
+
+The first attempt with the halves missed by 56.3 ps, with a total of -510.1 ps. The five worst endpoints were bits of the high half of the failure counter (``count_high[1]``), on a path from ``apb_paddr`` through the address decode, the read select of all registers, the merged word of a write and its legality check, to the clear, which fans out to the 99 flops of the counters. The read select sits in that path because bytes with PSTRB low keep their value. CTRL reads zero above RETRY_EN, so its merged word there is the strobed write data, and the clear is now decoded from that and the address alone. The legality check of CTRL uses the same term. The clear still takes effect at the end of the access phase.
+
+The second attempt is the RTL as it ships. It meets 480 MHz before repair with 32.0 ps to spare and no negative slack. We made two attempts at the clock after the counters moved one cycle behind the output, and the second met it. The five worst endpoints of that run all lie in brd_mem, on the channel-buffer read address of a command from brd_sched, through the lookup of the address tables and the add of the group in ``brd_mem_addr``:
+
+==============================  ===========================  ==========  =====================
+endpoint                        startpoint                   slack       make target
+==============================  ===========================  ==========  =====================
+``u_mem.mem_in_rd_addr[7]``     ``u_sched.sched_cmd[26]``    +32.0 ps    ``make synth-report``
+``u_mem.mem_in_rd_addr[127]``   ``u_sched.sched_cmd[26]``    +34.0 ps    ``make synth-report``
+``u_mem.mem_in_rd_addr[47]``    ``u_sched.sched_cmd[26]``    +34.1 ps    ``make synth-report``
+``u_mem.mem_in_rd_addr[67]``    ``u_sched.sched_cmd[26]``    +34.1 ps    ``make synth-report``
+``u_mem.mem_in_rd_addr[107]``   ``u_sched.sched_cmd[26]``    +34.2 ps    ``make synth-report``
+==============================  ===========================  ==========  =====================
+
+The run has the cells, registers and macros of the last column of the table above. Synthesis names a path from ``retire_ctx_q`` of brd_vnu to ``retire_app_addr_r1`` of brd_mem as the worst after its estimate of a layout's repair, with 11 ps to spare. Both margins are thin, and the shipped size has not been laid out, so the full-size layout may still need work on these two paths.
 
 Layout at Z = 32, P = 8
 -----------------------
@@ -114,4 +133,4 @@ The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to ou
 What was run
 ------------
 
-The figures above come from four ``make synth`` runs and two ``make pnr`` runs. The first synthesis and both layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and the last on the RTL as it ships. The layout figures are those of the second layout run, and the layout has not been repeated on the shipped RTL. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.
+The figures above come from seven ``make synth`` runs and two ``make pnr`` runs. The first synthesis and both layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The layout figures are those of the second layout run, and the layout has not been repeated on the shipped RTL. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.
