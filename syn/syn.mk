@@ -6,9 +6,10 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CONFIG ?= syn/pnr/config.mk
 PNR_SDC ?= syn/pnr/brd_top.sdc
 PNR_TARGET ?= finish
+PNR_CORNERS ?= WC BC
 PNR_LISTS = $(call cfg_list,$(PNR_CFG)) $(UNITS_LIST)
 
-.PHONY: synth-report pnr
+.PHONY: synth-report pnr pnr-report
 
 # Figures of the last make synth
 synth-report:
@@ -19,4 +20,8 @@ pnr:
 	$(call need_files,$(PNR_LISTS) $(SYN_SDC) $(PNR_CONFIG) $(PNR_SDC))
 	$(call synth_run,$(TOP),$(PNR_LISTS),$(SYN_SDC),$(PNR_DIR)/syn)
 	$(call layout_run,$(PNR_CONFIG),$(PNR_DIR)/syn/out/net.v,$(PNR_SDC),$(PNR_DIR),$(PNR_TARGET))
-	$(call layout_summary,$(PNR_DIR))
+	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS))
+
+# Figures of the last make pnr, checked against the sign-off conditions
+pnr-report:
+	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS))

@@ -1,5 +1,6 @@
-# Open nets and the worst setup and hold endpoints of the routed block
+# Sign-off figures of the routed block, one line each, then the worst paths
 
+# Nets without wires
 set block [ord::get_db_block]
 set signal_nets 0
 set open_nets 0
@@ -15,11 +16,60 @@ foreach net [$block getNets] {
     incr open_nets
   }
 }
-puts "signoff nets $signal_nets without wires $open_nets"
+puts "signoff nets $signal_nets open $open_nets"
 
+# Worst slack of each check at each corner
+# Recovery and removal share the late and early searches with setup and
+# hold, so every path group is searched and the check role sorts them.
 foreach corner $::env(CORNERS) {
-  puts "signoff corner $corner setup"
+  foreach delay {max min} {
+    set worst [dict create]
+    foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
+                        -group_path_count 20 -endpoint_path_count 1] {
+      set role [$path_end check_role]
+      if {[string match *recovery* $role]} {
+        set check recovery
+      } elseif {[string match *removal* $role]} {
+        set check removal
+      } elseif {$delay eq "max"} {
+        set check setup
+      } else {
+        set check hold
+      }
+      set slack [get_property $path_end slack]
+      if {![dict exists $worst $check] || $slack < [lindex [dict get $worst $check] 0]} {
+        dict set worst $check [list $slack [get_full_name [get_property $path_end endpoint]]]
+      }
+    }
+    dict for {check figure} $worst {
+      lassign $figure slack endpoint
+      puts [format "signoff slack %s %s %.1f %s" $corner $check $slack $endpoint]
+    }
+  }
+}
+
+# Ports without a minimum or a maximum delay
+# Each finding of the check is one line of its report, so any line at all
+# counts against the ports, whatever its wording. The check runs after the
+# slack search to keep the messages of a timing update out of its report.
+set port_report [file join $::env(REPORTS_DIR) signoff_port_delays.rpt]
+check_setup -verbose -no_input_delay -no_output_delay > $port_report
+set stream [open $port_report]
+set findings [lsearch -all -inline -not [split [read $stream] "\n"] {}]
+close $stream
+set ports [expr {[llength [all_inputs -no_clocks]] + [llength [all_outputs]]}]
+puts "signoff ports $ports undelayed [llength $findings]"
+foreach line $findings {
+  puts "  $line"
+}
+
+# Area of the cells, fillers left out
+report_design_area
+
+# Worst endpoints of each path group
+foreach corner $::env(CORNERS) {
+  puts "signoff paths $corner late"
   report_checks -path_delay max -corner $corner -format end -group_path_count 5
-  puts "signoff corner $corner hold"
+  puts "signoff paths $corner early"
   report_checks -path_delay min -corner $corner -format end -group_path_count 5
 }
