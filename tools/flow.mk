@@ -191,8 +191,12 @@ endef
 # in place of the flow's own synthesis. The netlist and SDC are written as the
 # flow's synthesis results and marked old (-o), so make runs none of the
 # flow's synthesis steps. Earlier results are removed first because of that.
+# The router keeps the source latency of the virtual port clock of the layout
+# SDC at the arrival of the clock at the registers, at every stage.
 # $(1) flow config, $(2) netlist, $(3) layout SDC, $(4) work folder,
 # $(5) flow target
+LAYOUT_ROUTER_SETTINGS := PNR_ALIGN_VIRTUAL_CLOCKS=1
+
 define layout_run
 [ -n "$(ROUTER_EXE)" ] || { echo "$(ROUTER) not found"; exit 1; }
 [ -f "$(FLOW_HOME)/Makefile" ] || { echo "FLOW_HOME does not hold the stock flow"; exit 1; }
@@ -202,36 +206,24 @@ mkdir -p $$results && cp $(2) $$results/1_2_yosys.v && cp $(3) $$results/1_2_yos
 start=$$(date +%s); \
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(4) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER_EXE) \
-  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) $(LAYOUT_ROUTER_SETTINGS) \
   -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc $(5) > $(4)/flow.log 2>&1; \
 rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
 [ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }
 endef
 
-# Stage times, router DRC, open nets and the worst setup and hold endpoints
-# at each corner of one layout. Fails on a DRC violation, an open net or a
-# violated check, and when any of these figures is missing.
-# $(1) work folder
+# Figures of one layout against the sign-off conditions: stage times, router
+# DRC and antenna counts, open nets, ports without a min or max delay, and the
+# worst setup, hold, recovery and removal slack at each corner. A missing log,
+# a missing figure or one that is not a number fails like a violation.
+# $(1) work folder, $(2) corners
+LAYOUT_SUMMARY_SCRIPT := tools/layout_summary.awk
+
+layout_logs = $(1)/flow.log $(addprefix $(1)/logs/asap7/$(TOP)/base/,5_2_route.log 6_report.log)
+
 define layout_summary
-logs=$(1)/logs/asap7/$(TOP)/base; \
-[ -f $$logs/6_report.log ] && [ -f $$logs/5_2_route.log ] || { echo "no final report in $$logs"; exit 1; }; \
-awk '/^Log +Elapsed/ { block = ""; next } { block = block $$0 "\n" } /^Total +[0-9]+ +[0-9]+ *$$/ { printf "%s", block; exit }' $(1)/flow.log; \
-drc=$$(grep -h 'DRT-0199' $$logs/5_2_route.log | tail -n 1 | grep -oE '[0-9]+\.?$$' | tr -d .); \
-open=$$(grep -h '^signoff nets' $$logs/6_report.log | awk '{ print $$NF }'); \
-echo "router DRC violations $${drc:-missing}"; \
-grep -h 'ANT-000[12]' $$logs/5_2_route.log | tail -n 2; \
-grep -h '^signoff nets' $$logs/6_report.log; \
-awk '/^signoff corner/ { signoff = 1; print; next } \
-  !signoff { next } \
-  /^(max_delay\/setup|min_delay\/hold) group/ { group = $$NF; take = 0; next } \
-  /^-+$$/ { take = 1; next } \
-  take && NF { print "  worst of " group ": " $$0; take = 0 }' $$logs/6_report.log; \
-violated=$$(sed -n '/^signoff corner/,$$p' $$logs/6_report.log | grep -c 'VIOLATED'); \
-corners=$$(grep -c '^signoff corner' $$logs/6_report.log); \
-if [ "$$drc" != 0 ] || [ "$$open" != 0 ] || [ $$corners -lt 4 ] || [ $$violated -ne 0 ]; then \
-  echo "layout not clean: DRC $${drc:-missing}, open nets $${open:-missing}, $$corners corner reports, $$violated violated endpoints listed"; exit 1; \
-fi; \
-echo "layout clean"
+$(call need_files,$(call layout_logs,$(1)))
+awk -v corners='$(2)' -f $(LAYOUT_SUMMARY_SCRIPT) $(call layout_logs,$(1))
 endef
 
 # ---------------------------------------------------------------------------
