@@ -98,6 +98,11 @@ module brd_formal_out_order
   assume property (@(posedge clk)
       !(rst_n && held_valid) || (term_out_valid && term_out_result == held_result));
 
+  // No hard-decision beat while a result is offered, proved by term_order
+  // with the decoder model, whose beats sched_contract proves on brd_sched
+  m_result_quiet :
+  assume property (@(posedge clk) !(rst_n && term_out_valid) || !vnu_hd_valid);
+
   // The result in output and its beats
   logic result_take;
   logic status_fire;
@@ -198,6 +203,71 @@ module brd_formal_out_order
   assert property (@(posedge clk)
       !(rst_n && (in_output || release_due) && !held_back) || int'(output_age) <= OUTPUT_BOUND);
 
+  // Releases one at a time, as ingest_order assumes
+  logic release_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= out_in_release_valid;
+    end
+  end
+
+  a_release_apart :
+  assert property (@(posedge clk) !(rst_n && out_in_release_valid) || !release_q);
+
+  // With the output never held, the status beat of a result leaves at most
+  // OFFER_TO_STATUS cycles after the result is offered, which is the cycle of
+  // the stop decision in brd_term, and the staging is free again at most
+  // TAKE_TO_STAGING cycles after the take
+  localparam int OFFER_TO_TAKE = 9;
+  localparam int OFFER_TO_STATUS = 17;
+  localparam int TAKE_TO_STAGING = 2;
+
+  logic ever_held;
+  logic offer_open;
+  logic [AGE_W-1:0] offer_age;
+  logic [AGE_W-1:0] sector_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ever_held <= 1'b0;
+      offer_open <= 1'b0;
+      offer_age <= '0;
+      sector_age <= '0;
+    end else begin
+      if (m_axis_tvalid && !m_axis_tready) ever_held <= 1'b1;
+      if (result_take) begin
+        offer_open <= 1'b0;
+      end else if (term_out_valid) begin
+        offer_open <= 1'b1;
+      end
+      if (term_out_valid && !offer_open) begin
+        offer_age <= AGE_W'(1);
+      end else if (offer_age != '1) begin
+        offer_age <= offer_age + AGE_W'(1);
+      end
+      if (result_take) begin
+        sector_age <= offer_open ? offer_age + AGE_W'(1) : AGE_W'(1);
+      end else if (sector_age != '1) begin
+        sector_age <= sector_age + AGE_W'(1);
+      end
+    end
+  end
+
+  a_offer_to_take :
+  assert property (@(posedge clk)
+      !(rst_n && !ever_held && term_out_valid && offer_open) || int'(offer_age) < OFFER_TO_TAKE);
+
+  a_offer_to_status :
+  assert property (@(posedge clk)
+      !(rst_n && !ever_held && in_output) || int'(sector_age) < OFFER_TO_STATUS);
+
+  a_staging_bound :
+  assert property (@(posedge clk)
+      !(rst_n && !ever_held && !out_sched_staging_free) || int'(output_age) < TAKE_TO_STAGING);
+
   // Reachability
   logic second_result;
 
@@ -211,5 +281,11 @@ module brd_formal_out_order
 
   c_second_status :
   cover property (@(posedge clk) status_fire && second_result && !held_back);
+
+  c_status_held :
+  cover property (@(posedge clk) rst_n && m_axis_tvalid && m_axis_tlast && !m_axis_tready);
+
+  c_status_never_held :
+  cover property (@(posedge clk) status_fire && second_result && !ever_held);
 
 endmodule
