@@ -22,7 +22,9 @@ module brd_formal_decoder_model
 );
 
   // The last retire is written two cycles after its beat, shows on the
-  // pointer a cycle later, and brd_sched registers the done pulse from it.
+  // pointer a cycle later, and brd_sched registers the done pulse from it,
+  // so the pulse comes LAST_BEAT_TO_DONE cycles after the beat at the
+  // earliest. quiet counts the cycles since the last beat.
   localparam int LAST_BEAT_TO_DONE = LAT_MEM_WRITE + 2;
   localparam int QUIET_W = $clog2(LAST_BEAT_TO_DONE + 1);
 
@@ -61,7 +63,7 @@ module brd_formal_decoder_model
       end
       if (staging_wait && out_sched_staging_free) staging_granted <= 1'b1;
       if (vnu_hd_valid) begin
-        quiet <= '0;
+        quiet <= quiet_t'(1);
       end else if (quiet != quiet_t'(LAST_BEAT_TO_DONE)) begin
         quiet <= quiet + quiet_t'(1);
       end

@@ -159,6 +159,16 @@ module brd_formal_term_order
     held_result <= term_out_result;
   end
 
+  // The term waits in its run state exactly while an iteration is running
+  a_lemma_iteration :
+  assert property (@(posedge clk)
+      !rst_n || (2'(u_term.state) == 2'd1) ==
+      (iteration_running || term_sched_start || term_sched_continue));
+
+  // Two proofs share this wrapper, the order of the sectors and, with
+  // BRD_FORMAL_TERM_BOUNDS, the handshake and bounds of the attempts. Apart
+  // they close in a few minutes each, together not in ten.
+`ifndef BRD_FORMAL_TERM_BOUNDS
   // Units never read a tag, so every bit takes the path of bit 0 and a free
   // bit 0 shows any sector lost, repeated or swapped
   a_result_has_sector :
@@ -233,12 +243,6 @@ module brd_formal_term_order
     end
   end
 
-  // The term waits in its run state exactly while an iteration is running
-  a_lemma_iteration :
-  assert property (@(posedge clk)
-      !rst_n || (2'(u_term.state) == 2'd1) ==
-      (iteration_running || term_sched_start || term_sched_continue));
-
   a_lemma_decoding :
   assert property (@(posedge clk) !(rst_n && term_decoding) || (!term_out_valid && decoded_loaded));
 
@@ -282,6 +286,13 @@ module brd_formal_term_order
        term_out_result.tag[0] == sector_tag[oldest_buffer][0] &&
        term_out_result.length_error == sector_length_error[oldest_buffer] && !result_loaded));
 
+  // Reachability: four results and a zero-syndrome skip
+  c_fourth_result :
+  cover property (@(posedge clk) result_take && oldest_buffer == buf_t'(NUM_CH_BUF - 1));
+
+  c_zero_syndrome :
+  cover property (@(posedge clk) result_take && !term_out_result.from_staging);
+`else
   // Every stop decision comes within SETTLE_BOUND cycles of the end of its
   // iteration. The decoder model ends an iteration LAST_BEAT_TO_DONE cycles
   // or more after its last hard-decision beat, as brd_sched does.
@@ -305,8 +316,153 @@ module brd_formal_term_order
   a_settle_bound :
   assert property (@(posedge clk) !(rst_n && done_history[SETTLE_BOUND]) || decision_history != '0);
 
-  // Reachability
-  c_fourth_result :
-  cover property (@(posedge clk) result_take && oldest_buffer == buf_t'(NUM_CH_BUF - 1));
+  // Handshake toward brd_sched, which sched_hazard and sched_contract assume
+  logic start_ok;
+  logic decision_ok;
+
+  brd_formal_term_handshake u_handshake (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .term_sched_start    (term_sched_start),
+      .term_sched_buffer   (term_sched_buffer),
+      .term_sched_continue (term_sched_continue),
+      .term_sched_stop     (term_sched_stop),
+      .sched_term_iter_done(sched_term_iter_done),
+      .start_ok            (start_ok),
+      .decision_ok         (decision_ok)
+  );
+
+  a_start_idle :
+  assert property (@(posedge clk) start_ok);
+
+  a_decision :
+  assert property (@(posedge clk) decision_ok);
+
+  // No hard-decision beat while a result is offered, which out_order assumes
+  a_result_quiet :
+  assert property (@(posedge clk) !(rst_n && term_out_valid) || (!iteration_running && !vnu_hd_valid));
+
+  // Attempts of a sector and their iterations, against the registers sampled
+  // when the sector is taken. A sector ends with the offer of its result.
+  logic valid_q;
+  logic result_offer;
+  decode_regs_t regs_q;
+  decode_regs_t sampled;
+  logic [1:0] attempts;
+  iter_t iterations_seen;
+  iter_t limit_now;
+
+  assign result_offer = rst_n && term_out_valid && !valid_q;
+  assign limit_now = (attempts == 2'd2) ? sampled.retry_limit : sampled.limit;
+
+  always_ff @(posedge clk) begin
+    regs_q <= out_term_regs;
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      attempts <= '0;
+      iterations_seen <= '0;
+    end else begin
+      valid_q <= term_out_valid;
+      if (result_offer) begin
+        attempts <= '0;
+      end else if (term_sched_start) begin
+        attempts <= attempts + 2'd1;
+      end
+      if (term_sched_start) begin
+        iterations_seen <= '0;
+      end else if (sched_term_iter_done) begin
+        iterations_seen <= iterations_seen + iter_t'(1);
+      end
+    end
+    if (term_sched_start && attempts == '0) sampled <= regs_q;
+  end
+
+  // A second attempt only when retry was enabled, and never a third
+  a_one_retry :
+  assert property (@(posedge clk)
+      !(rst_n && term_sched_start) || attempts == '0 || (attempts == 2'd1 && sampled.retry_enable));
+
+  // Another iteration only below the sampled limit. A limit of 0, which the
+  // registers refuse, runs to the largest count.
+  a_iteration_limit :
+  assert property (@(posedge clk)
+      !(rst_n && term_sched_continue) ||
+      (iterations_seen < limit_now || limit_now == '0) && iterations_seen != '1);
+
+  // The final stop offers the result in the same cycle, any other stop is
+  // followed by the retry start
+  logic stop_q;
+  logic offer_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_q  <= 1'b0;
+      offer_q <= 1'b0;
+    end else begin
+      stop_q  <= term_sched_stop;
+      offer_q <= result_offer;
+    end
+  end
+
+  a_stop_result :
+  assert property (@(posedge clk) !(rst_n && stop_q) || offer_q || term_sched_start);
+
+  // Induction lemmas for the handshake and the attempt counts
+  logic [1:0] term_state;
+
+  assign term_state = 2'(u_term.state);
+
+  a_lemma_result_idle :
+  assert property (@(posedge clk) !(rst_n && term_out_valid) || term_state == 2'd0);
+
+  a_lemma_buffer :
+  assert property (@(posedge clk)
+      !rst_n || (int'(u_term.sector_buffer) < NUM_CH_BUF &&
+                 (!term_sched_start || term_sched_buffer == u_term.sector_buffer)));
+
+  a_lemma_running :
+  assert property (@(posedge clk)
+      !rst_n || u_handshake.running == (term_state == 2'd0 ? term_sched_stop :
+                            term_state == 2'd1 ? !term_sched_start : 1'b1));
+
+  a_lemma_deciding :
+  assert property (@(posedge clk)
+      !rst_n || u_handshake.deciding == (term_state == 2'd2 || term_sched_continue || term_sched_stop));
+
+  a_lemma_attempts :
+  assert property (@(posedge clk)
+      !rst_n || (term_state == 2'd0 ? (attempts == '0 || result_offer) :
+                 term_state == 2'd3 ? attempts == 2'd1 :
+                 2'(attempts) + 2'(term_sched_start) == 2'(u_term.attempt_retry) + 2'd1));
+
+  a_lemma_iterations :
+  assert property (@(posedge clk)
+      !(rst_n && term_state != 2'd0 && !term_sched_start) || iterations_seen == u_term.iteration);
+
+  a_lemma_limit :
+  assert property (@(posedge clk)
+      !(rst_n && term_state == 2'd1) ||
+      ((u_term.iteration < u_term.attempt_limit || u_term.attempt_limit == '0) &&
+       u_term.iteration != '1));
+
+  a_lemma_settle_limit :
+  assert property (@(posedge clk)
+      !(rst_n && term_state == 2'd2) ||
+      u_term.iteration <= u_term.attempt_limit || u_term.attempt_limit == '0);
+
+  a_lemma_sampled :
+  assert property (@(posedge clk)
+      !(rst_n && term_state != 2'd0 && !(term_sched_start && attempts == '0)) ||
+      (u_term.retry_enable == sampled.retry_enable && u_term.retry_limit == sampled.retry_limit &&
+       u_term.attempt_limit == (u_term.attempt_retry ? sampled.retry_limit : sampled.limit)));
+
+  // Reachability: a retried sector and a stop at the limit
+  c_retry :
+  cover property (@(posedge clk) result_take && term_out_result.retry);
+
+  c_limit :
+  cover property (@(posedge clk)
+      result_take && !term_out_result.converged && term_out_result.iterations == iter_t'(2));
+`endif
 
 endmodule

@@ -17,6 +17,7 @@ FORMAL_PROOFS ?= \
   sched_hazard:900 \
   ingest_order:600 \
   term_order:600 \
+  term_bounds:300 \
   out_order:300
 
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))

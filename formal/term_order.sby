@@ -4,7 +4,7 @@ cover
 
 [options]
 check: mode prove
-check: depth 20
+check: depth 14
 cover: mode cover
 cover: depth 45
 
@@ -13,7 +13,7 @@ check: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -f formal/formal.f formal/brd_formal_decoder_model.sv formal/brd_formal_term_order.sv --top brd_formal_term_order
+read_slang -f formal/formal.f formal/brd_formal_decoder_model.sv formal/brd_formal_term_handshake.sv formal/brd_formal_term_order.sv --top brd_formal_term_order
 prep -top brd_formal_term_order
 cutpoint w:u_term.select_count w:u_term.work_count
 
