@@ -22,6 +22,7 @@ bind brd_in brd_in_checker u_brd_in_checker (
     .in_term_load_first        (in_term_load_first),
     .in_term_ready_valid       (in_term_ready_valid),
     .in_term_ready_buffer      (in_term_ready_buffer),
+    .in_term_ready_tag         (in_term_ready_tag),
     .in_term_ready_length_error(in_term_ready_length_error),
     .write_valid_s1            (write_valid_s1),
     .write_buffer_s1           (write_buffer_s1),

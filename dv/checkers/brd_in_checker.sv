@@ -24,6 +24,7 @@ module brd_in_checker
     input logic                                 in_term_load_first,
     input logic                                 in_term_ready_valid,
     input buf_t                                 in_term_ready_buffer,
+    input tag_t                                 in_term_ready_tag,
     input logic                                 in_term_ready_length_error,
     // Internal state
     input logic                                 write_valid_s1,
@@ -142,6 +143,79 @@ module brd_in_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       in_term_ready_valid && sector_beats != BEATS_IN |-> in_term_ready_length_error)
   else $error("short sector of %0d beats reported without a length error", sector_beats);
+
+  // Sector reports in input order, each to a buffer released since its last
+  // report, as the order proofs state them
+  typedef struct packed {
+    tag_t tag;
+    logic length_error;
+  } framed_t;
+
+  framed_t framed_queue[$];
+  buf_t release_queue[$];
+  tag_t framed_tag;
+  int framed_beats;
+  logic report_checked;
+  logic report_order_ok;
+  logic release_checked;
+  logic release_order_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framed_queue.delete();
+      release_queue.delete();
+      framed_beats <= 0;
+      report_checked <= 1'b0;
+      report_order_ok <= 1'b1;
+      release_checked <= 1'b0;
+      release_order_ok <= 1'b1;
+    end else begin
+      report_checked  <= 1'b0;
+      release_checked <= 1'b0;
+      if (ingest_fire) begin
+        tag_t tag;
+        tag = (framed_beats == 0) ? s_axis_tuser : framed_tag;
+        if (framed_beats == 0) framed_tag <= s_axis_tuser;
+        if (s_axis_tlast || framed_beats == BEATS_IN - 1) begin
+          framed_queue.push_back('{tag: tag, length_error: framed_beats != BEATS_IN - 1 ||
+                                  !s_axis_tlast});
+          framed_beats <= 0;
+        end else begin
+          framed_beats <= framed_beats + 1;
+        end
+      end
+      if (in_term_ready_valid) begin
+        report_checked <= 1'b1;
+        if (framed_queue.size() == 0) begin
+          report_order_ok <= 1'b0;
+        end else begin
+          framed_t expected;
+          expected = framed_queue.pop_front();
+          report_order_ok <= expected.tag == in_term_ready_tag &&
+              expected.length_error == in_term_ready_length_error;
+        end
+        release_queue.push_back(in_term_ready_buffer);
+      end
+      if (out_in_release_valid) begin
+        release_checked <= 1'b1;
+        release_order_ok <= release_queue.size() != 0 &&
+            release_queue.pop_front() == out_in_release_buffer;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) report_checked |-> report_order_ok)
+  else $error("sector report out of input order, or with a wrong tag or length error");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_term_ready_valid |-> !buffer_loaded[in_term_ready_buffer])
+  else $error("sector reported into buffer %0d before its release", in_term_ready_buffer);
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_checked |-> release_order_ok)
+  else $error("buffer %0d released out of report order", out_in_release_buffer);
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_in_release_valid |=> !out_in_release_valid)
+  else $error("releases in consecutive cycles");
 
   // Framing cases
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -164,6 +164,72 @@ module brd_out_checker
   ) && out_in_release_buffer == released_buffer)
   else $error("release of buffer %0d without its status beat", out_in_release_buffer);
 
+  // Output latency while the output is not held, as out_order proves it at
+  // BEATS_OUT = 1. A result offered, which happens in the cycle of the stop
+  // decision, is taken within OFFER_TO_TAKE cycles and has its status beat out
+  // within OFFER_TO_STATUS, and the staging is free again TAKE_TO_STAGING
+  // cycles after the take. The windows start at the take before, because the
+  // sector still in output delays the offer.
+  localparam int OFFER_TO_TAKE = BEATS_OUT + 8;
+  localparam int OFFER_TO_STATUS = 2 * BEATS_OUT + 15;
+  localparam int TAKE_TO_STAGING = BEATS_OUT + 1;
+
+  logic stall;
+  logic clean;
+  logic clean_before;
+  logic offer_seen;
+  longint cycle;
+  longint offer_cycle;
+  longint take_cycle;
+
+  assign stall = m_axis_tvalid && !m_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      clean <= 1'b1;
+      clean_before <= 1'b1;
+      offer_seen <= 1'b0;
+      offer_cycle <= 0;
+      take_cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (result_take) begin
+        clean <= !stall;
+        clean_before <= clean && !stall;
+        take_cycle <= cycle;
+      end else if (stall) begin
+        clean <= 1'b0;
+        clean_before <= 1'b0;
+      end
+      if (result_take) begin
+        offer_seen <= 1'b0;
+      end else if (term_out_valid && !offer_seen) begin
+        offer_seen <= 1'b1;
+        offer_cycle <= cycle;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_out_valid && offer_seen && clean |-> cycle - offer_cycle < OFFER_TO_TAKE)
+  else $error("result not taken %0d cycles after its offer", OFFER_TO_TAKE);
+
+  longint sector_offer_cycle;
+
+  always_ff @(posedge clk) begin
+    if (result_take) sector_offer_cycle <= offer_seen ? offer_cycle : cycle;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending && clean_before |-> cycle - sector_offer_cycle < OFFER_TO_STATUS)
+  else $error("no status beat %0d cycles after the result offer", OFFER_TO_STATUS);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending && !out_sched_staging_free && clean |->
+      cycle - take_cycle <= TAKE_TO_STAGING)
+  else $error("staging still held %0d cycles after the take", TAKE_TO_STAGING);
+
   // Staging held while a staged sector reads it
   assert property (@(posedge clk) disable iff (!rst_n)
       out_in_rd_valid && pending_result.from_staging |-> !out_sched_staging_free)

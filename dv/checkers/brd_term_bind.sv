@@ -26,6 +26,7 @@ bind brd_term brd_term_checker u_brd_term_checker (
     .term_out_result           (term_out_result),
     .out_term_ready            (out_term_ready),
     .term_out_decode_active    (term_out_decode_active),
+    .out_term_regs             (out_term_regs),
     .load_array                (u_load.load_array),
     .load_count                (u_load.load_count),
     .work_array                (u_work.work_array),

@@ -37,6 +37,7 @@ module brd_term_checker
     input sector_result_t                                               term_out_result,
     input logic                                                         out_term_ready,
     input logic                                                         term_out_decode_active,
+    input decode_regs_t                                                 out_term_regs,
     // Internal arrays and counts
     input gf_t            [   NUM_CH_BUF-1:0][      NB_ROWS-1:0][Z-1:0] load_array,
     input logic           [   NUM_CH_BUF-1:0][CHECK_COUNT_W-1:0]        load_count,
@@ -237,6 +238,88 @@ module brd_term_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) term_vnu_start |-> term_sched_start)
   else $error("offset sent without an attempt start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_sched_start |-> int'(term_sched_buffer) < NUM_CH_BUF)
+  else $error("attempt start on buffer %0d", term_sched_buffer);
+
+  // Decision within SETTLE_BOUND cycles of the iteration end, as term_order
+  // proves it
+  localparam int SETTLE_BOUND = 12;
+
+  int settle_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_age <= 0;
+    end else if (sched_term_iter_done) begin
+      settle_age <= 1;
+    end else if (term_sched_continue || term_sched_stop) begin
+      settle_age <= 0;
+    end else if (settle_age != 0) begin
+      settle_age <= settle_age + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) settle_age <= SETTLE_BOUND)
+  else $error("no decision %0d cycles after the iteration end", SETTLE_BOUND);
+
+  // Attempts of a sector against the registers sampled at its take: at most
+  // one retry, and only when enabled, and no iteration past the limit. A
+  // sector ends with the offer of its result.
+  decode_regs_t regs_q;
+  decode_regs_t sampled;
+  int attempts;
+  int iterations_seen;
+  logic valid_q;
+  logic result_offer;
+  int limit_now;
+
+  assign result_offer = term_out_valid && !valid_q;
+  assign limit_now = (attempts == 2) ? int'(sampled.retry_limit) : int'(sampled.limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      attempts <= 0;
+      iterations_seen <= 0;
+    end else begin
+      valid_q <= term_out_valid;
+      if (result_offer) begin
+        attempts <= 0;
+      end else if (term_sched_start) begin
+        attempts <= attempts + 1;
+      end
+      if (term_sched_start) begin
+        iterations_seen <= 0;
+      end else if (sched_term_iter_done) begin
+        iterations_seen <= iterations_seen + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    regs_q <= out_term_regs;
+    if (term_sched_start && attempts == 0) sampled <= regs_q;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_sched_start |-> attempts == 0 || (attempts == 1 && sampled.retry_enable))
+  else $error("attempt %0d of one sector", attempts + 1);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_sched_continue |-> (iterations_seen < limit_now || limit_now == 0) &&
+      iterations_seen < 31)
+  else $error("iteration %0d started past the limit %0d", iterations_seen + 1, limit_now);
+
+  // The final stop offers the result, any other one is followed by the retry
+  // start, and no hard-decision beat arrives while a result is offered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_sched_stop && !result_offer |=> term_sched_start)
+  else $error("stop with neither a result nor a retry start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) term_out_valid |-> !vnu_hd_valid)
+  else $error("hard-decision beat while a result is offered");
 
   // Results, one per loaded sector, in buffer order
   typedef struct packed {
