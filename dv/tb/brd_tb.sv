@@ -410,21 +410,27 @@ module brd_tb;
     end
   endfunction
 
-  // Cycle budget of one sector, with room for gaps, stalls and a slow
-  // turnaround. It is deliberately loose: it catches hangs, not slowness.
+  // Cycle budget of one sector: its share of the latency bound of the formal
+  // proofs, plus its load and unload stretched by the input idles and output
+  // stalls of the test and room for the gaps between test phases. A sector
+  // holds brd_term for at most (L + R) * (I + S) + G + W + 3 cycles.
+  localparam int ITERATION_BOUND = NB_ROWS * (GROUPS * NB_COLS + ROUND_TRIP + 1);
+  localparam int SETTLE_BOUND = 12;
+  localparam int TAKE_TO_STAGING = BEATS_OUT + 1;
+  localparam int OFFER_TO_TAKE = BEATS_OUT + 8;
+  localparam int SECTOR_GAP = 2000;
+
   function automatic longint sector_budget(input brd_tb_sector sector);
-    int iterations;
-    int per_iteration;
-    int load;
-    int unload;
-    int budget;
+    longint iterations;
+    longint decode;
+    longint load;
+    longint unload;
     iterations = sector.setting.limit;
     if (sector.setting.retry_enable != 0) iterations += sector.setting.retry_limit;
-    per_iteration = 2 * NB_ROWS * GROUPS * NB_COLS + 400;
+    decode = iterations * (ITERATION_BOUND + SETTLE_BOUND) + TAKE_TO_STAGING + OFFER_TO_TAKE + 3;
     load = BEATS_IN * 100 / (100 - idle_pct);
     unload = (BEATS_OUT + 1) * 100 / (100 - stall_pct);
-    budget = 2 * (load + iterations * per_iteration + unload) + 2000;
-    return longint'(budget);
+    return load + decode + unload + SECTOR_GAP;
   endfunction
 
   // Queues a sector for the detector and the scoreboard
