@@ -338,6 +338,10 @@ module brd_formal_term_order
   a_decision :
   assert property (@(posedge clk) decision_ok);
 
+  // sched_hazard assumes the buffer in range in every cycle
+  a_buffer_range :
+  assert property (@(posedge clk) !rst_n || int'(term_sched_buffer) < NUM_CH_BUF);
+
   // No hard-decision beat while a result is offered, which out_order assumes
   a_result_quiet :
   assert property (@(posedge clk) !(rst_n && term_out_valid) || (!iteration_running && !vnu_hd_valid));
