@@ -239,9 +239,8 @@ module brd_term_checker
   assert property (@(posedge clk) disable iff (!rst_n) term_vnu_start |-> term_sched_start)
   else $error("offset sent without an attempt start");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      term_sched_start |-> int'(term_sched_buffer) < NUM_CH_BUF)
-  else $error("attempt start on buffer %0d", term_sched_buffer);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(term_sched_buffer) < NUM_CH_BUF)
+  else $error("attempt buffer %0d out of range", term_sched_buffer);
 
   // Decision within SETTLE_BOUND cycles of the iteration end, as term_order
   // proves it
