@@ -284,7 +284,11 @@ task automatic counter_event(input bit clear, input int counter, input int delay
   logic [31:0] rdata;
   logic error;
   sector = scoreboard.expected[0];
-  counts_before = '{scoreboard.sectors_done, scoreboard.failures_seen, scoreboard.length_errors_seen};
+  counts_before = '{
+      scoreboard.sectors_done,
+      scoreboard.failures_seen,
+      scoreboard.length_errors_seen
+  };
   moves = '{1'b1, !sector.status.converged, sector.status.length_error};
   check_counters();
 
@@ -297,17 +301,20 @@ task automatic counter_event(input bit clear, input int counter, input int delay
   else apb_access(1'b0, counter_address(counter), '0, 4'h0, rdata, error);
   @(posedge clk);
   if (last_status_cycle != acceptance)
-    protocol_error($sformatf("status beat taken in cycle %0d, not in cycle %0d", last_status_cycle,
-                             acceptance));
+    protocol_error($sformatf(
+                   "status beat taken in cycle %0d, not in cycle %0d", last_status_cycle, acceptance
+                   ));
 
   if (!clear) begin
     want = counts_before[counter] + (moves[counter] && delay >= 2 ? 1 : 0);
-    $display("counter 0x%03h read %0d cycles after the status beat of cycle %0d: %0d", counter_address(
-             counter), delay, acceptance, rdata);
+    $display("counter 0x%03h read %0d cycles after the status beat of cycle %0d: %0d",
+             counter_address(counter), delay, acceptance, rdata);
     if (error !== 1'b0 || rdata !== want)
       protocol_error($sformatf(
                      "counter 0x%03h read %0d cycles after the status beat of cycle %0d expected %0d seen 0x%08h pslverr %0d",
-                     counter_address(counter),
+                     counter_address(
+                         counter
+                     ),
                      delay,
                      acceptance,
                      want,
@@ -319,8 +326,10 @@ task automatic counter_event(input bit clear, input int counter, input int delay
 
   if (error !== 1'b0) protocol_error("CTRL clear refused");
   foreach (counts_after[index]) counts_after[index] = moves[index] && delay <= 1 ? 1 : 0;
-  $display("clear %0d cycles after the status beat of cycle %0d, converged %0d: expecting %0d %0d %0d",
-           delay, acceptance, sector.status.converged, counts_after[0], counts_after[1], counts_after[2]);
+  $display(
+      "clear %0d cycles after the status beat of cycle %0d, converged %0d: expecting %0d %0d %0d",
+      delay, acceptance, sector.status.converged, counts_after[0], counts_after[1],
+      counts_after[2]);
   scoreboard.sectors_done = counts_after[0];
   scoreboard.failures_seen = counts_after[1];
   scoreboard.length_errors_seen = counts_after[2];
@@ -337,7 +346,7 @@ localparam int CLEAR_DELAYS = 3;
 
 task automatic test_counter_timing();
   setting_t setting;
-  longint deadline;
+  longint   deadline;
   setting = setting_with(DEFAULT_OFFSET, 1, 0, DEFAULT_RETRY_OFFSET, DEFAULT_RETRY_LIMIT);
   start_run(0, 0);
   program_setting(setting);
@@ -407,7 +416,7 @@ task automatic test_first_access();
   setting = setting_with(5, 1, 1, 9, 2);
   start_run(0, 0);
   for (int index = 0; index < REG_COUNT; index++) begin
-    address = 12'(4 * index);
+    address  = 12'(4 * index);
     writable = register_is_writable(address);
     for (int write = 0; write < 2; write++) begin
       program_setting(setting);
@@ -426,11 +435,12 @@ task automatic test_first_access();
                        address,
                        rdata,
                        error,
-                       register_reset_value(index)
+                       register_reset_value(
+                           index
+                       )
                        ));
       if (write != 0 && error !== !writable)
-        protocol_error($sformatf(
-                       "first-cycle write of 0x%03h gave pslverr %0d", address, error));
+        protocol_error($sformatf("first-cycle write of 0x%03h gave pslverr %0d", address, error));
 
       // Read back, STATUS included, which shows an idle block
       want = register_reset_value(index);
@@ -472,9 +482,15 @@ task automatic test_outcomes();
 
   setting = setting_with(DEFAULT_OFFSET, OUTCOME_LIMIT, 1, DEFAULT_RETRY_OFFSET, 2);
   program_setting(setting);
-  send(make_sector("awgn_1", BRD_SECTOR_AWGN, EBN0_ONE_ITERATION, setting, WANT_DECODED_CONVERGED,
-                   1));
-  send(make_sector("awgn_3", BRD_SECTOR_AWGN, EBN0_THREE_ITERATIONS, setting, WANT_DECODED_CONVERGED,
-                   OUTCOME_LIMIT));
+  send(make_sector("awgn_1", BRD_SECTOR_AWGN, EBN0_ONE_ITERATION, setting, WANT_DECODED_CONVERGED, 1
+       ));
+  send(make_sector(
+       "awgn_3",
+       BRD_SECTOR_AWGN,
+       EBN0_THREE_ITERATIONS,
+       setting,
+       WANT_DECODED_CONVERGED,
+       OUTCOME_LIMIT
+       ));
   finish_test();
 endtask

@@ -92,7 +92,9 @@ package brd_tb_pkg;
   // unchecked unless its limit field is 0.
   function automatic legality_t register_legality(input logic [11:0] address,
                                                   input logic [31:0] value);
-    case (access_of(address))
+    case (access_of(
+        address
+    ))
       ACCESS_CTRL: return value[31:2] == '0 ? LEGALITY_LEGAL : LEGALITY_ILLEGAL;
       ACCESS_OFFSET, ACCESS_RETRY_OFFSET:
       return (value >> W_M) == 0 ? LEGALITY_LEGAL : LEGALITY_ILLEGAL;
