@@ -16,7 +16,8 @@ detector model         streams each sector's input beats into ``s_axis`` in orde
 output monitor         drives ``m_axis_tready`` low at the stall percentage and passes every accepted beat to the scoreboard.
 scoreboard             compares each sector in arrival order: every data beat, then every status field, and ``tlast`` and ``tuser`` high on the status beat alone. It prints one line per sector.
 APB master             read and write tasks with byte strobes, returning PRDATA and PSLVERR. Tests use them to set OFFSET, LIMIT, CTRL and the retry registers and to read ID, STATUS and the counters.
-attempt monitor        records the cycle of every ``term_sched_start`` and ``term_sched_stop`` pulse on the ports of brd_term, through hierarchical references to the instance ``u_term``. These two pulses are the only internal signals the testbench looks at. ``reg_decode`` uses them to know which sector is taken up, and the performance tests to time each sector's output from its last stop decision.
+attempt monitor        records the cycle of every ``term_sched_start`` and ``term_sched_stop`` pulse on the ports of brd_term, through hierarchical references to the instance ``u_term``. These two pulses are the only internal signals the testbench looks at. ``reg_decode`` uses them to know which sector is taken up, the port monitor to tell a reset during an attempt, and the performance tests to time each sector's output from its last stop decision.
+port monitor           follows what the ports show: the beats taken of the sector being received, the sectors in the block (closed at the input, status beat not yet taken), the data beats taken of the sector being output, and every APB access. It checks each access against a shadow of the register map and samples the cover points.
 watchdog               fails the run with ``TEST FAILED: watchdog`` when the cycle count passes a budget. Every queued sector adds twice its load, its worst-case iterations at twice the edge count plus 400 cycles each, and its output, scaled for gaps and stalls.
 reference model        ``dv/model`` in fixed-point mode. The testbench loads the code table of the configuration (``dv/cfg/code_z<Z>_c<NB_COLS>.txt``) and first checks that the model's coefficients equal ``edge_coef`` of the package for every block.
 =====================  ======================================================================
@@ -29,6 +30,7 @@ Beyond the scoreboard the testbench checks these rules of :doc:`interface` on ev
 * Outside reset ``m_axis_tvalid`` and ``s_axis_tready`` are never unknown, and a valid output beat has no unknown bit.
 * An output beat held by back-pressure keeps its data, ``tlast`` and ``tuser`` until it is taken.
 * Every APB access completes without wait states and its response has no unknown bit.
+* Every APB access gets the response that the register map gives. Reads of unmapped and unaligned addresses return zero with PSLVERR, and writes to unmapped or read-only registers and writes whose merged word is illegal are refused. ID, CTRL, OFFSET, LIMIT, RETRY_OFFSET and RETRY_LIMIT read back their reset value or the last write the block took. The map gives no outcome for a write to an unaligned address or for a LIMIT or RETRY_LIMIT word with bits set above bit 4 and a nonzero limit field, so these two are not checked.
 * At the end of a test SECTOR_COUNT, FAILURE_COUNT and LENGTH_ERROR_COUNT equal the status beats the scoreboard took since the last reset or clear.
 
 Sector classes
@@ -47,6 +49,7 @@ awgn_retry_offset  random codeword at 4.2 dB, limit 1, retry enabled            
                                                                                    first attempt's offset
 awgn_decoded       random codeword at 3.6 to 4.2 dB                                decoded (the model decodes it again at
                                                                                    take-up with the sampled values)
+awgn_1             random codeword at 4.5 dB (5.5 dB at the default code)          converged in exactly 1 iteration
 awgn_3             random codeword at 4.4 dB                                       converged in exactly 3 iterations
 awgn_4, awgn_2     random codeword at 4.3 dB and at 5.0 dB                         converged in exactly 4 and exactly 2
                                                                                    iterations
@@ -110,6 +113,24 @@ regs              reset values, ID, unmapped and read-only accesses with PSLVERR
 random            2 (6) phases, each with random OFFSET, LIMIT (up to 31 at small sizes), retry       all of the above at random       R5, R7, R8
                   enable, retry offset and retry limit, and one to two (four) sectors of random
                   classes, one in ten with a framing error. Idle and stall percentages are random
+counter_timing    18 sectors at a limit of 1, each status beat held and then taken in a cycle c that  counter timing, a clear meeting
+                  the test chooses: twelve awgn_fail sectors with a missing tlast, then three pairs   an increment, all three channel
+                  of such a sector and a clean one. The first status beat waits until the first beat  buffers busy
+                  of the fourth sector is held with three sectors in the block. SECTOR_COUNT,
+                  FAILURE_COUNT and LENGTH_ERROR_COUNT are each read with the access phase in cycle
+                  c, c+1, c+2 and c+3. CLEAR is written with the access phase in cycle c, c+1 and
+                  c+2, after a failed and after a converged sector, and the three counters are read
+                  back.
+first_access      for each of the ten registers, a reset while the block is idle and a read in the    access on every register in the
+                  first cycle after it, then another reset and a write. Before each reset OFFSET,     first cycle after reset, reset
+                  LIMIT, CTRL and the retry registers hold other values than their reset values, and  while idle
+                  before each counter read an awgn_fail sector with a missing tlast leaves every
+                  counter at 1. A read must give the reset value, and a write must be taken and read
+                  back, or refused at a read-only register. Then an unaligned read, two byte-strobe
+                  writes, and a clean and an awgn_fail sector
+outcomes          an awgn_fail sector at a limit of 1 with the retry off, then with the retry on at   iteration counts and retry
+                  a limit of 3 an awgn_1 and an awgn_3 sector, which converge in one iteration and    outcomes of the cover points
+                  exactly at the limit and need no retry
 perf_fixed        200 awgn_3 sectors at the reset register values, input never idle, output never     cycles per iteration, output     R4, R11
                   held. Fails above 1,900 cycles per iteration or 700 cycles of output latency        latency
 perf_mixed        200 awgn_any sectors at 4.4 dB, same stream. Reports the throughput and the         throughput at three average      R11
@@ -119,6 +140,58 @@ perf_alternating  200 sectors, awgn_4 and awgn_2 in turn, same stream. Fails bel
 ================  ==================================================================================  ===============================  ==================
 
 The three ``perf_`` tests run at the default configuration only and refuse any other.
+
+``counter_timing`` reads the counter rule of :doc:`interface` as follows. A status beat accepted in cycle c counts in cycle c+1, and, like a write whose access phase is in cycle c+1, the new count holds from cycle c+2. A counter read returns the count of its access phase, so a read in c or c+1 gives the old count and one in c+2 or later the new count. A clear in c is followed by the increment and a clear in c+1 meets it, so both leave 1 in every counter the beat moves and 0 in the others, and a clear in c+2 leaves 0 in all three. To put an access on an exact cycle, the output monitor holds the status beat and takes it in the cycle the test chooses, and the test starts the access in the cycle before its access phase.
+
+Cover points
+------------
+
+The cover points of the test plan are covergroups and cover properties in the testbench (``dv/tb/brd_tb_cover.svh``). They see only what the port monitor, the attempt monitor and the sector records see. Points inside the units, such as the waits of the scheduler, the tie inside the VNU and the buffer states, are cover statements of the bound checkers. Every bin is meant to be hit. Verilator counts covergroup bins and plain crosses but ignores ``binsof``, so where a cross would hold pairs that cannot occur, such as a failed sector below its limit, the legal pairs are written as the bins of one coverpoint instead.
+
+A status beat is classed against the limit of its reported attempt, which is LIMIT, or RETRY_LIMIT for a retry. A failed attempt always runs to its limit, so the bins of a failed sector name that limit: 1, 2 to 30, or 31. A converged sector counts as at the limit before it counts as in one iteration, which matters only at a limit of 1. The retry bins are disabled (the first attempt failed with the retry off), not_needed (the retry on and the first attempt converged), converged and failed (the retry ran). A sector that is not decoded has no retry bin.
+
+An input symbol is classed by the two reliabilities on either side of the truncation boundary, the n_m - 1 smallest of its 15 after saturation to W_M bits against the next one. A tie is counted apart at 0 (erasures) and at MSG_MAX (saturated sectors).
+
+The block state at a reset is taken in the cycle before ``rst_n`` falls, and more than one flag can be set: idle (no sector in the block or at the input, no attempt running and no valid output beat), loading (part of a sector taken), decoding (an attempt started and not stopped) and outputting (a data beat of the sector taken, or an output beat valid). The reset at the start of a test is not counted, because the block has not yet run.
+
+A delay is counted from the cycle in which a status beat is accepted to the access phase of a register access. A counter read is counted only when the beat moves that counter, so FAILURE_COUNT needs a failed sector and LENGTH_ERROR_COUNT one with a length error.
+
+====================================================  ==============================================  ==========================================================
+point                                                 bins                                            hit at z32_p8 by
+====================================================  ==============================================  ==========================================================
+``sector_status_group.iterations_and_outcome``        not_decoded, converged_in_one,                  ``outcomes`` (converged_in_one, converged_at_limit,
+                                                      converged_between, converged_at_limit,          failed_at_one), ``counter_timing`` (failed_at_one),
+                                                      failed_at_one, failed_between,                  ``no_converge`` (failed_at_maximum), most tests (the
+                                                      failed_at_maximum                               others)
+``sector_status_group.retry``                         disabled, not_needed, converged, failed         ``outcomes`` (disabled, not_needed), ``retry`` and
+                                                                                                      ``retry_offset`` (converged, failed)
+``input_framing_group.framing``                       full, early_tlast, one_beat, missing_tlast      ``framing``
+``input_symbol_group.truncation_boundary``            distinct, tie, zero_tie, saturated_tie          ``corners`` (zero_tie from its burst), ``allzero_sat``
+                                                                                                      (saturated_tie), most tests (the others)
+``input_idle_in_sector``                              property                                        tests with idle cycles, such as ``corners`` and
+                                                                                                      ``outcomes``
+``input_held_three_sectors``                          property                                        ``counter_timing``, and ``mixed`` and ``converge`` among
+                                                                                                      others
+``output_data_back_pressure``                         property                                        tests with stalls, such as ``converge`` and
+                                                                                                      ``counter_timing``
+``output_status_back_pressure``                       property                                        ``counter_timing``, ``regs``, ``reset_mid``
+``reset_group``                                       idle, loading, decoding and outputting, one     ``first_access`` (idle), ``reset_mid`` (the others)
+                                                      bin each
+``register_access_group.register_by_direction``       each of the ten registers and an unmapped       ``regs`` (unmapped address), ``first_access`` and ``regs``
+                                                      address, read and written                       (read-only registers written), most tests (the others)
+``register_access_group.unaligned``                   read                                            ``first_access``
+``register_write_group.register_by_response``         each read-write register, accepted and refused  ``regs`` (refused), most tests (accepted)
+``register_write_group.strobes``                      full_legal, full_illegal, partial_legal,        ``regs``, ``first_access`` (partial_legal)
+                                                      partial_illegal, illegal_bytes_masked, none
+``first_cycle_access_group.register_by_direction``    each of the ten registers, read and written     ``first_access``
+``counter_read_group.counter_by_delay``               SECTOR_COUNT, FAILURE_COUNT and                 ``counter_timing``
+                                                      LENGTH_ERROR_COUNT, each at a delay of 0, 1, 2
+                                                      and 3
+``counter_clear_group.delay_by_outcome``              a delay of 0, 1 and 2, each after a converged   ``counter_timing``
+                                                      and after a failed sector
+====================================================  ==============================================  ==========================================================
+
+The coverpoints that a cross is built from have the same bins and are hit by the same runs. All 148 bins and properties were hit by the 20 z32_p8 lines of ``dv/tests/top.list``, each run with ``make coverage-run`` on the Verilator build of ``make coverage-build``, merged with ``verilator_coverage --write`` and read from the merged file. ``counter_timing``, ``first_access``, ``regs``, ``reset_mid``, ``framing`` and ``no_converge`` each hit bins that no other z32_p8 line hits, so the coverage runs must include them. ``outcomes`` is the only line that aims at converged_at_limit and not_needed, which otherwise only the seeds of ``random`` and ``retry_offset`` happen to reach. The z16_p16 and default lines were not run in Verilator.
 
 Performance
 -----------
@@ -205,7 +278,8 @@ case                                         covered by
 all-zero codeword at saturated reliability   ``allzero_sat`` at default, z32_p8 and z8_p8
 64-symbol erasure burst                      ``corners`` at default and z32_p8, burst sectors of ``random``
 equal reliabilities at the truncation        ``corners`` (tie sector) at default and z32_p8, tie sectors of ``random``, and the
-boundary                                     boundary case of the brd_vnu unit testbench
+boundary                                     boundary case of the brd_vnu unit testbench. The tie bin of
+                                             ``input_symbol_group.truncation_boundary`` counts the tied channel symbols sent.
 never-converging sector followed by a        ``no_converge`` at default (20 iterations) and z32_p8 (31), and the awgn_fail then clean
 clean one                                    pair of ``corners``
 reset mid-decode with the next sector half   ``reset_mid`` at default and z32_p8, which also resets mid-load, mid-output and with a
@@ -246,6 +320,8 @@ Every line of ``dv/tests/top.list`` passed in a ``make test`` run with ``JOBS=2`
 To see that the new tests can fail, faults were planted in a copy of the testbench. ``reg_decode`` with every sector decoded at the first sector's offset failed on all six seeds tried at z32_p8, ``retry_offset`` with the expected values of a retry at the first attempt's offset failed on both seeds tried, and a 3-sector ``perf_fixed``, whose full window is dominated by the first load, failed the 1,900 check (2,346.4 cycles per iteration).
 
 The testbench was also built in Verilator at z32_p8, where ``reg_decode``, ``reset_mid``, ``no_converge`` and ``retry_offset`` gave the same sector results, cycle for cycle, as the simulator. The performance tests and the other configurations were not run in Verilator. No new test has failed, so ``dv/tests/known_issues.list`` holds no line.
+
+``counter_timing``, ``first_access`` and ``outcomes`` came later, with the port monitor and the cover points. They passed at default (64 s, 44 s and 39 s of wall-clock time in the simulator) and at z32_p8, where they also passed in Verilator with the same sector results and register values, cycle for cycle. With the register shadow in place, every z32_p8 and z16_p16 line passed again in the simulator, as did ``regs``, ``reset_mid`` and ``reg_decode`` at default, ``reg_decode`` and ``random`` at z4_p2_c4 and ``random`` at z32_p8_n4_w5 and z32_p8_n10_w7. The other lines were not run again. ``counter_timing`` was also run with the counter rule read one cycle early, as if a counter counted in the cycle of the acceptance, and then failed on the reads and the clear one cycle after the acceptance.
 
 Unit testbenches
 ----------------
