@@ -321,7 +321,7 @@ To see that the new tests can fail, faults were planted in a copy of the testben
 
 The testbench was also built in Verilator at z32_p8, where ``reg_decode``, ``reset_mid``, ``no_converge`` and ``retry_offset`` gave the same sector results, cycle for cycle, as the simulator. The performance tests and the other configurations were not run in Verilator. No new test has failed, so ``dv/tests/known_issues.list`` holds no line.
 
-``counter_timing``, ``first_access`` and ``outcomes`` came later, with the port monitor and the cover points. They passed at default (64 s, 44 s and 39 s of wall-clock time in the simulator) and at z32_p8, where they also passed in Verilator with the same sector results and register values, cycle for cycle. With the register shadow in place, every z32_p8 and z16_p16 line passed again in the simulator, as did ``regs``, ``reset_mid`` and ``reg_decode`` at default, ``reg_decode`` and ``random`` at z4_p2_c4 and ``random`` at z32_p8_n4_w5 and z32_p8_n10_w7. The other lines were not run again. ``counter_timing`` was also run with the counter rule read one cycle early, as if a counter counted in the cycle of the acceptance, and then failed on the reads and the clear one cycle after the acceptance.
+``counter_timing``, ``first_access`` and ``outcomes`` came later, with the port monitor and the cover points. They passed at default, taking 41 s, 31 s and 24 s of wall-clock time in the simulator (64 s, 44 s and 39 s when the machine was busier), and at z32_p8, where they also passed in Verilator with the same sector results and register values, cycle for cycle. With the register shadow in place, every z32_p8 and z16_p16 line passed again in the simulator, as did ``regs``, ``reset_mid`` and ``reg_decode`` at default, ``reg_decode`` and ``random`` at z4_p2_c4 and ``random`` at z32_p8_n4_w5 and z32_p8_n10_w7. The other lines were not run again. ``counter_timing`` was also run with the counter rule read one cycle early, as if a counter counted in the cycle of the acceptance, and then failed on the reads and the clear one cycle after the acceptance.
 
 Unit testbenches
 ----------------
