@@ -85,7 +85,7 @@ A failed sector is reported like any other, with converged low. The output waits
 Registers
 ---------
 
-The registers are 32 bits wide at word addresses. PREADY is always high outside reset. Reads of an unmapped or unaligned address (PADDR bits 1 and 0 not zero) return zero with PSLVERR. A write to an unmapped address, to a read-only register, or of an illegal value is refused with PSLVERR and changes nothing. Bytes whose PSTRB bit is low keep their value, and the merged word is checked for legality.
+The registers are 32 bits wide at word addresses. PREADY is always high outside reset. An address is unmapped when it names no register or is unaligned (PADDR bits 1 and 0 not zero). Reads of an unmapped address return zero with PSLVERR. A write to an unmapped address, to a read-only register, or of an illegal value is refused with PSLVERR and changes nothing. Bytes whose PSTRB bit is low keep their value, and the merged word is checked for legality.
 
 =======  ==================  ======  ==========  ===============================================
 offset   name                access  reset       fields
@@ -93,10 +93,10 @@ offset   name                access  reset       fields
 0x000    ID                  RO      0x42524430  block identifier
 0x004    CTRL                RW      0x0         bit 0 RETRY_EN, bit 1 CLEAR (write 1 to clear the three counters, reads 0), other bits must be 0
 0x008    OFFSET              RW      0           bits W_M-1:0 offset added to the fill value, other bits must be 0
-0x00C    LIMIT               RW      20          bits 4:0 iteration limit, 1 to 31
-0x010    RETRY_OFFSET        RW      1           bits W_M-1:0 offset of the retry attempt
-0x014    RETRY_LIMIT         RW      20          bits 4:0 iteration limit of the retry, 1 to 31
-0x018    STATUS              RO      0x0         bit 0 decoding, bit 1 output active, bits 10:8 channel buffers in use
+0x00C    LIMIT               RW      20          bits 4:0 iteration limit, 1 to 31, other bits must be 0
+0x010    RETRY_OFFSET        RW      1           bits W_M-1:0 offset of the retry attempt, other bits must be 0
+0x014    RETRY_LIMIT         RW      20          bits 4:0 iteration limit of the retry, 1 to 31, other bits must be 0
+0x018    STATUS              RO      0x0         bit 0 decoding, bit 1 output active, bits 10:8 channel buffers in use, other bits read 0
 0x01C    SECTOR_COUNT        RO      0           status beats sent
 0x020    FAILURE_COUNT       RO      0           status beats sent with converged low
 0x024    LENGTH_ERROR_COUNT  RO      0           status beats sent with length_error high
