@@ -1,85 +1,77 @@
-// Retire side of the datapath as the unit contracts time it
+// Retire side of the datapath as a delay line of last columns
 module brd_formal_retire_model
   import brd_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       sched_cmd_valid,
-    input  issue_cmd_t sched_cmd,
-    output logic       retire_valid,
-    output issue_cmd_t retire_ctx,
-    output logic       write_valid,
-    output issue_cmd_t write_ctx,
-    output logic       pointer_valid,
-    output issue_cmd_t pointer_ctx,
-    output logic       phase_overlap
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  sched_cmd_valid,
+    input  issue_cmd_t            sched_cmd,
+    output logic       [LAT_LAST_TO_WRITE+NB_COLS:0] line_valid,
+    output issue_cmd_t [LAT_LAST_TO_WRITE+NB_COLS:0] line_cmd,
+    output logic                  write_valid,
+    output issue_cmd_t            write_ctx,
+    output logic                  pointer_valid,
+    output issue_cmd_t            pointer_ctx
 );
 
-  localparam int DELAY = LAT_LAST_TO_RETIRE;
-  localparam int WRITE_DELAY = LAT_MEM_WRITE;
+  localparam int WRITE_AT = LAT_LAST_TO_WRITE;
+  localparam int POINTER_AT = LAT_LAST_TO_WRITE + 1;
+  localparam int LENGTH = POINTER_AT + NB_COLS - 1;
 
-  // Last columns on their way to the output phase
-  logic [DELAY:1] last_valid;
-  issue_cmd_t [DELAY:1] last_cmd;
+  // Entry i holds the last column that was on sched_cmd i cycles ago. Only
+  // its place in the walk is kept, since the retire carries nothing else
+  // that brd_sched reads.
+  typedef struct packed {
+    seq_t   seq;
+    layer_t layer;
+    group_t group;
+  } place_t;
+
+  place_t [LENGTH:0] line_place;
+
+  assign line_valid[0] = sched_cmd_valid && sched_cmd.last_col;
+  assign line_place[0] = '{sched_cmd.seq, sched_cmd.layer, sched_cmd.group};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid <= '0;
+      line_valid[LENGTH:1] <= '0;
     end else begin
-      last_valid <= {last_valid[DELAY-1:1], sched_cmd_valid && sched_cmd.last_col};
+      line_valid[LENGTH:1] <= line_valid[LENGTH-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
-    last_cmd <= {last_cmd[DELAY-1:1], sched_cmd};
+    line_place[LENGTH:1] <= line_place[LENGTH-1:0];
   end
-
-  // Output phase, one column a cycle
-  logic phase_active;
-  col_t phase_column;
-  issue_cmd_t phase_cmd;
 
   always_comb begin
-    retire_valid = last_valid[DELAY] || phase_active;
-    retire_ctx = last_valid[DELAY] ? last_cmd[DELAY] : phase_cmd;
-    retire_ctx.column = last_valid[DELAY] ? '0 : phase_column;
-    retire_ctx.first_col = retire_ctx.column == '0;
-    retire_ctx.last_col = retire_ctx.column == col_t'(NB_COLS - 1);
+    for (int position = 0; position <= LENGTH; position++) begin
+      line_cmd[position] = '0;
+      line_cmd[position].seq = line_place[position].seq;
+      line_cmd[position].layer = line_place[position].layer;
+      line_cmd[position].group = line_place[position].group;
+    end
   end
 
-  assign phase_overlap = last_valid[DELAY] && phase_active;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_active <= 1'b0;
-      phase_column <= '0;
-      phase_cmd <= '0;
-    end else begin
-      phase_active <= retire_valid && !retire_ctx.last_col;
-      if (retire_valid) begin
-        phase_column <= retire_ctx.column + col_t'(1);
-        phase_cmd <= retire_ctx;
+  // Column j of a group is written WRITE_AT + j cycles after its last column
+  // and shown on the pointer one cycle later
+  always_comb begin
+    write_valid = 1'b0;
+    write_ctx = '0;
+    pointer_valid = 1'b0;
+    pointer_ctx = '0;
+    for (int column = 0; column < NB_COLS; column++) begin
+      if (line_valid[WRITE_AT+column]) begin
+        write_valid = 1'b1;
+        write_ctx = line_cmd[WRITE_AT+column];
+        write_ctx.column = col_t'(column);
+      end
+      if (line_valid[POINTER_AT+column]) begin
+        pointer_valid = 1'b1;
+        pointer_ctx = line_cmd[POINTER_AT+column];
+        pointer_ctx.column = col_t'(column);
       end
     end
   end
-
-  // APP write and retire pointer
-  logic [WRITE_DELAY:0] write_history;
-  issue_cmd_t [WRITE_DELAY:0] write_history_ctx;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_history <= '0;
-      write_history_ctx <= '0;
-    end else begin
-      write_history <= {write_history[WRITE_DELAY-1:0], retire_valid};
-      write_history_ctx <= {write_history_ctx[WRITE_DELAY-1:0], retire_ctx};
-    end
-  end
-
-  assign write_valid   = write_history[WRITE_DELAY-1];
-  assign write_ctx     = write_history_ctx[WRITE_DELAY-1];
-  assign pointer_valid = write_history[WRITE_DELAY];
-  assign pointer_ctx   = write_history_ctx[WRITE_DELAY];
 
 endmodule

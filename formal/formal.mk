@@ -14,7 +14,7 @@ FORMAL_PROOFS ?= \
   vnu_list:300 \
   vnu_rank:300 \
   vnu_order:120 \
-  sched_hazard:900 \
+  sched_hazard:600 \
   ingest_order:600 \
   term_order:600 \
   out_order:300

@@ -3,18 +3,20 @@ check
 cover
 
 [options]
-check: mode bmc
-check: depth 135
+check: mode prove
+check: depth 2
 cover: mode cover
-cover: depth 50
+cover: depth 130
 
 [engines]
-check: abc bmc3
-cover: smtbmc yices
+check: smtbmc bitwuzla
+cover: btor btormc
 
 [script]
-read_slang -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
+cover: read_slang -D BRD_FORMAL_SCHED_COVER -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
+check: read_slang -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
 prep -top brd_formal_sched_hazard
+cover: chformal -assert -remove
 
 [files]
 rtl rtl
