@@ -358,6 +358,61 @@ module brd_mem_checker
   assert property (@(posedge clk) disable iff (!rst_n) !pointer_error)
   else $error("retire pointer does not follow the write");
 
+  // Retire timing. Column j of a group retires LAT_LAST_TO_RETIRE + j cycles
+  // after the group's last column was on sched_cmd, one column a cycle and in
+  // issue order, with the place and sequence number of that command. The
+  // formal proofs of brd_sched model the datapath by exactly this delay line.
+  localparam int RETIRE_SPAN = LAT_LAST_TO_RETIRE + NB_COLS - 1;
+
+  logic [RETIRE_SPAN:1] last_valid;
+  issue_cmd_t last_cmd[1:RETIRE_SPAN];
+  logic [NB_COLS-1:0] retire_due;
+  issue_cmd_t retire_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid <= '0;
+    end else begin
+      last_valid <= {last_valid[RETIRE_SPAN-1:1], sched_cmd_valid && sched_cmd.last_col};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_cmd[1] <= sched_cmd;
+    for (int stage = 2; stage <= RETIRE_SPAN; stage++) begin
+      last_cmd[stage] <= last_cmd[stage-1];
+    end
+  end
+
+  always_comb begin
+    retire_expected = '0;
+    for (int column = 0; column < NB_COLS; column++) begin
+      retire_due[column] = last_valid[LAT_LAST_TO_RETIRE+column];
+      if (retire_due[column]) begin
+        retire_expected = last_cmd[LAT_LAST_TO_RETIRE+column];
+        retire_expected.column = col_t'(column);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire_due))
+  else $error("output phases of two groups overlap");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vnu_mem_valid == |retire_due &&
+      (!vnu_mem_valid || (vnu_mem_ctx.seq == retire_expected.seq &&
+                          vnu_mem_ctx.layer == retire_expected.layer &&
+                          vnu_mem_ctx.group == retire_expected.group &&
+                          vnu_mem_ctx.column == retire_expected.column)))
+  else
+    $error(
+        "retire of layer %0d group %0d column %0d (seq %0d) off the last column's delay line",
+        vnu_mem_ctx.layer,
+        vnu_mem_ctx.group,
+        vnu_mem_ctx.column,
+        vnu_mem_ctx.seq
+    );
+
   // Row state read
   logic state_read_due;
   logic state_read_error;

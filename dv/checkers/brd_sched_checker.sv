@@ -189,6 +189,33 @@ module brd_sched_checker
       sched_term_iter_done |-> command_count == retire_count)
   else $error("iteration done with %0d retires missing", command_count - retire_count);
 
+  // Iteration bound, proved at the formal configuration. Cycles in which the
+  // staging is busy are not counted, because the staging wait is bounded by
+  // the output side.
+  localparam int DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2;
+  localparam int ITERATION_BOUND = NB_ROWS * (GROUPS * (NB_COLS + 1) + 1 + DRAIN) - 1;
+
+  logic iteration_open;
+  logic [CYCLE_W-1:0] iteration_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iteration_open <= 1'b0;
+      iteration_age  <= '0;
+    end else if ((term_sched_start && !running) || (deciding && term_sched_continue)) begin
+      iteration_open <= 1'b1;
+      iteration_age  <= CYCLE_W'(1);
+    end else if (sched_term_iter_done) begin
+      iteration_open <= 1'b0;
+    end else if (iteration_open && out_sched_staging_free) begin
+      iteration_age <= iteration_age + CYCLE_W'(1);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iteration_open |-> iteration_age <= CYCLE_W'(ITERATION_BOUND))
+  else $error("iteration runs past %0d cycles", ITERATION_BOUND);
+
   // Command order, flags and sequence number
   layer_t expect_layer;
   group_t expect_group;
