@@ -227,8 +227,113 @@ module brd_formal_ingest_order
   a_framed_bound :
   assert property (@(posedge clk) !rst_n || framed_count <= 2'd2);
 
-  // Reachability
+  // Induction lemmas: the framing of brd_in against the wrapper's, the
+  // sector waiting in the fill or the report pipeline, and the buffers in use
+  function automatic buf_t buffer_add(input buf_t buffer, input int step);
+    return buf_t'((int'(buffer) + step) % NUM_CH_BUF);
+  endfunction
+
+  function automatic logic [NUM_CH_BUF-1:0] buffer_mask(input buf_t buffer);
+    logic [NUM_CH_BUF-1:0] mask;
+    for (int index = 0; index < NUM_CH_BUF; index++) mask[index] = buffer == buf_t'(index);
+    return mask;
+  endfunction
+
+  logic pending_fill;
+  logic pending_close;
+  logic pending_report;
+  logic [NUM_CH_BUF-1:0] current_mask;
+  logic [NUM_CH_BUF-1:0] held_expected;
+  int held_count;
+  buf_t oldest_held;
+
+  assign pending_fill = u_in.fill_active;
+  assign pending_close = u_in.close_valid_s1;
+  assign pending_report = in_term_ready_valid;
+
+  always_comb begin
+    current_mask = '0;
+    if (u_in.load_active) current_mask |= buffer_mask(u_in.load_buffer);
+    if (pending_close) current_mask |= buffer_mask(u_in.close_buffer_s1);
+    if (pending_report) current_mask |= buffer_mask(in_term_ready_buffer);
+    held_count = 0;
+    for (int buffer = 0; buffer < NUM_CH_BUF; buffer++) held_count += int'(held[buffer]);
+    oldest_held = buffer_add(expect_buffer, NUM_CH_BUF - held_count);
+    held_expected = '0;
+    for (int step = 0; step < NUM_CH_BUF; step++) begin
+      if (step < held_count) held_expected |= buffer_mask(buffer_add(oldest_held, step));
+    end
+  end
+
+  a_lemma_framing :
+  assert property (@(posedge clk)
+      !rst_n || (in_sector == (u_in.load_active && !u_in.fill_active) &&
+                 (!u_in.fill_active || u_in.load_active) &&
+                 (in_sector ? input_beats == u_in.beat_count : input_beats == '0) &&
+                 (u_in.load_active || u_in.beat_count == '0)));
+
+  a_lemma_pending :
+  assert property (@(posedge clk)
+      !rst_n || (!(pending_close && pending_report) &&
+                 int'(framed_count) == int'(u_in.load_active) + int'(pending_close) +
+                     int'(pending_report) &&
+                 framed_count[0] == (framed_read ^ framed_write)));
+
+  a_lemma_loading :
+  assert property (@(posedge clk)
+      !(rst_n && in_sector) || (!framed_closed[!framed_write] &&
+                                framed_tag[!framed_write] == u_in.sector_tag[0]));
+
+  a_lemma_fill :
+  assert property (@(posedge clk)
+      !(rst_n && pending_fill) || (framed_closed[!framed_write] && framed_length_error[!framed_write] &&
+                                   framed_tag[!framed_write] == u_in.sector_tag[0]));
+
+  a_lemma_close :
+  assert property (@(posedge clk)
+      !(rst_n && pending_close) ||
+      (framed_closed[framed_read] &&
+       framed_length_error[framed_read] == u_in.close_length_error_s1 &&
+       framed_tag[framed_read] == u_in.close_tag_s1[0]));
+
+  a_lemma_turn :
+  assert property (@(posedge clk)
+      !rst_n || (int'(expect_buffer) < NUM_CH_BUF && int'(u_in.load_buffer) < NUM_CH_BUF &&
+                 (!pending_close || u_in.close_buffer_s1 == expect_buffer) &&
+                 u_in.load_buffer == ((pending_close || pending_report) ?
+                     buffer_add(expect_buffer, 1) : expect_buffer)));
+
+  a_lemma_busy :
+  assert property (@(posedge clk)
+      !rst_n || (u_in.buffer_busy == (held | current_mask) && (held & current_mask) == '0));
+
+  a_lemma_held :
+  assert property (@(posedge clk)
+      !rst_n || (held == held_expected && held_count == int'(loaded_count) + int'(release_q) &&
+                 (!release_q || release_buffer_q == oldest_held) &&
+                 int'(loaded_read) < NUM_CH_BUF &&
+                 loaded_write == buffer_add(loaded_read, int'(loaded_count))));
+
+  for (genvar step = 0; step < NUM_CH_BUF; step++) begin : gen_order
+    a_lemma_order :
+    assert property (@(posedge clk)
+        !(rst_n && step < int'(loaded_count)) ||
+        loaded_order[buffer_add(loaded_read, step)] ==
+            buffer_add(oldest_held, int'(release_q) + step));
+  end
+
+  // Reachability: a fourth report, an input idle inside a sector, an early
+  // and a missing tlast
   c_fourth_report :
   cover property (@(posedge clk) rst_n && in_term_ready_valid && expect_buffer == '0 && held != '0);
+
+  c_input_idle :
+  cover property (@(posedge clk) rst_n && in_sector && !s_axis_tvalid && s_axis_tready);
+
+  c_early_tlast :
+  cover property (@(posedge clk) sector_close && sector_short);
+
+  c_missing_tlast :
+  cover property (@(posedge clk) sector_close && !s_axis_tlast);
 
 endmodule

@@ -15,7 +15,7 @@ FORMAL_PROOFS ?= \
   vnu_rank:300 \
   vnu_order:120 \
   sched_hazard:900 \
-  ingest_order:600 \
+  ingest_order:300 \
   term_order:600 \
   term_bounds:300 \
   out_order:300 \

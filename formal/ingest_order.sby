@@ -4,11 +4,12 @@ cover
 
 [options]
 check: mode prove
+check: depth 4
 cover: mode cover
 cover: depth 45
 
 [engines]
-check: abc pdr
+check: smtbmc yices
 cover: smtbmc yices
 
 [script]
