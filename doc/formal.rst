@@ -27,14 +27,19 @@ vnu_order       brd_vnu_sort    list slots in (value, element) order, with the v
                                 slot
 sched_hazard    brd_sched       no APP read before the previous layer's write to that       bounded, 135 cycles     302 s
                                 symbol is retired, and an iteration ends within 120 cycles
-ingest_order    brd_in          sectors reported loaded in input order with their tags and  PDR, unbounded          182 s
+ingest_order    brd_in          sectors reported loaded in input order with their tags and  k-induction, 4 steps    7 s
                                 length errors, in buffer turn, each to a free buffer
-term_order      brd_term        one result per reported sector, in order, held until        k-induction, 20 steps   132 s
-                                taken, and a stop decision within 12 cycles of an
-                                iteration's end
-out_order       brd_out         one status beat per result, in order, after exactly its     PDR, unbounded          5 s
-                                data beats, the buffer released next, all within 10 cycles
-                                of the take when the output is not held
+term_order      brd_term        one result per reported sector, in order, held until        k-induction, 14 steps   114 s
+                                taken
+term_bounds     brd_term        the brd_sched handshake, iterations within the sampled      k-induction, 16 steps   36 s
+                                limit, at most one retry, a decision within 12 cycles of
+                                an iteration's end, and no beat while a result is offered
+out_order       brd_out         one status beat per result, in order, after exactly its     PDR, unbounded          22 s
+                                data beats, the buffer released next and one at a time,
+                                the status within 16 cycles of the stop when the output
+                                is not held
+sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     bounded, 135 cycles     593 s
+                                done pulse, hard-decision beats and staging wait
 ==============  ==============  ==========================================================  ======================  =========
 
 The times were measured on an otherwise idle 8-core machine. PDR times vary from run to run (ingest_order took between 125 and 320 seconds). Run two at a time, the set took 7.5 minutes.
@@ -60,48 +65,128 @@ PDR did not close this proof in ten minutes, so it is a bounded check of 135 cyc
 Sector order
 ------------
 
-The order from the input stream to the output stream is proved unit by unit. What each proof assumes of brd_in, brd_term and brd_out is asserted by the proof of that unit, and what it assumes of the scheduler and the datapath is fixed by the contracts of :doc:`units`, so the three together give the end-to-end rule.
+The order from the input stream to the output stream is proved unit by unit, and the unit proofs are composed. Every rule that a proof assumes at a unit's input is an assertion in the proof of the unit that drives that input, as the table in `Assumptions and cut points`_ lists. What the proofs rest on is then the interface rule of the input stream and the datapath timing of :doc:`units`, which the retire model of the brd_sched proofs stands for.
 
-* ingest_order: brd_in with a free input stream that holds an offered beat until it is taken, and free releases of loaded buffers, one at a time and in load order. The wrapper frames the stream by the rules of :doc:`interface` (a sector ends at tlast or at its eighth beat) and checks every sector report against the oldest framed sector: its tag, its length error (early or missing tlast), the buffer turn 0, 1, 2, and that the buffer is not holding an unreleased sector.
-* term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 20 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline). The same run proves that a continue or stop decision comes within 12 cycles of the end of an iteration.
-* out_order: brd_out with results offered by a free source that holds each until it is taken, and free hard-decision, channel and APB inputs. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output.
+* ingest_order: brd_in with a free input stream that holds an offered beat until it is taken, and free releases of loaded buffers, one at a time and in load order. The wrapper frames the stream by the rules of :doc:`interface` (a sector ends at tlast or at its eighth beat) and checks every sector report against the oldest framed sector: its tag, its length error (early or missing tlast), the buffer turn 0, 1, 2, and that the buffer is not holding an unreleased sector. Input idles are free, in and between sectors. PDR closed this proof in 125 to 320 seconds on an idle machine and ran past ten minutes on a loaded one, so it now closes by k-induction at 4 steps, with lemmas that match the framing of brd_in to the wrapper's, place the sector in the fill or the report pipeline, and give the buffers in use and the release queue.
+* term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 14 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline).
+* term_bounds: the same wrapper with ``BRD_FORMAL_TERM_BOUNDS`` defined, which swaps the order assertions for those of the handshake toward brd_sched (a start only between attempts and on a buffer below 3, exactly one continue or stop after each iteration end), the attempt bounds of `Sector latency`_, and that no hard-decision beat arrives while a result is offered. It closes by k-induction at 16 steps with lemmas on the attempt (state against the handshake, iteration count, sampled registers). Together in one proof the two sets did not close in ten minutes.
+* out_order: brd_out with results offered by a free source that holds each until it is taken, free output ready, and free hard-decision, channel and APB inputs, except that no hard-decision beat arrives while a result is offered. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output, and two releases are never in consecutive cycles.
+* sched_contract: brd_sched with the retire side of sched_hazard (``formal/brd_formal_sched_env.sv`` holds the two and the brd_term handshake that term_bounds proves). It proves the rules of the decoder model on brd_sched itself (see below). PDR did not close it in ten minutes, so like sched_hazard it is a bounded check of 135 cycles from reset, which holds the whole first iteration of an attempt started in the first 14 cycles, its done pulse and the decision after it. Later iterations and a retry start from a drained pipeline, but that argument is not part of the proof. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
 
-The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free.
+The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order and term_bounds. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats of layers 0 to 2 with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free. sched_contract checks each of these rules as an assertion on brd_sched, with the retire of the retire model as the hard-decision beat, which is where brd_vnu puts it (``vnu_hd_valid`` comes with the APP write of the retire). The contract proof found that the model had held the done pulse back one cycle too long (five cycles after the last beat where brd_sched can give it after four), which left the earliest done pulse out of term_order. The model now allows it, and both brd_term proofs pass with it.
 
-Tags are compared on bit 0 only. No unit reads a tag, so every bit travels the path of bit 0, and a free bit 0 is enough to show any sector lost, repeated or swapped. The syndrome counts of brd_term (``select_count`` and ``work_count``) and the data beat of brd_out are cut points, free in every cycle, so converged, failed and not-decoded sectors all occur.
+The environment numbers the sectors it sends with the tag of their first beat. In each proof the tag is free and the wrapper keeps its own record of the tags its unit was given, so each proof shows that the n-th sector out of its unit carries the tag of the n-th sector in, for every choice of tags. Chained through ingest_order, term_order and out_order, the n-th status beat carries the tag of the n-th sector sent, and a numbering is one choice of tags, so a sector lost, repeated or swapped anywhere between the input and its status gives a status beat with the wrong number. Tags are compared on bit 0 only. No unit reads a tag, and every tag bit takes the path of bit 0 (a register copy at the first beat, at the report, at the result and in the status beat), so a free bit 0 is enough. The syndrome counts of brd_term (``select_count`` and ``work_count``) and the data beat of brd_out are cut points, free in every cycle, so converged, failed and not-decoded sectors all occur.
+
+Each case that the order must survive is reached by a cover task, which shows that the assumptions leave it in:
+
+===============================================  ==============  =======================
+case                                             proof           cover
+===============================================  ==============  =======================
+input idle inside a sector                       ingest_order    ``c_input_idle``
+early tlast (sector filled with erasures)        ingest_order    ``c_early_tlast``
+missing tlast (sector closed at its last beat)   ingest_order    ``c_missing_tlast``
+fourth sector, buffer 0 again                    ingest_order    ``c_fourth_report``
+                                                 term_order      ``c_fourth_result``
+zero-syndrome skip, reported without an attempt  term_order      ``c_zero_syndrome``
+retry after a failed first attempt               term_bounds     ``c_retry``
+stop at the iteration limit without convergence  term_bounds     ``c_limit``
+status beat held by output back-pressure         out_order       ``c_status_held``
+second status beat, output never held            out_order       ``c_status_never_held``
+end of the first iteration of an attempt         sched_contract  ``c_done``
+===============================================  ==============  =======================
 
 Sector latency
 --------------
 
-An end-to-end latency property on brd_term and brd_out did not close with PDR in 15 minutes, and a bounded check deep enough for three sectors with retries was far too slow, so the bound is put together by hand from proved parts. With the output never held:
+The latency bound is composed from parts that the solver proves, each on the unit that holds it, with the output never held (``m_axis_tready`` high whenever a beat is offered). An end-to-end property on brd_term and brd_out together did not close with PDR in 15 minutes, and a bounded check deep enough for three sectors with retries was far too slow, so the composition below is ours, while every part of it is a proved assertion.
 
-============================================================  ======  ==============================
-part                                                          cycles  proved by
-============================================================  ======  ==============================
-sector report to its loaded flag in brd_term (load pipeline)  10      fixed pipeline of brd_term
-start or continue pulse to iteration end, staging free        I=120   sched_hazard (first iteration)
-iteration end to the continue or stop decision                S=12    term_order
-result taken to buffer release                                O=10    out_order
-============================================================  ======  ==============================
+==================================================  =====  ========================================
+part                                                bound  proved by
+==================================================  =====  ========================================
+sector report to its take, brd_term free            11     term_order ``a_lemma_done`` (the load
+                                                           pipeline is exactly 10 stages)
+start or continue pulse to iteration end, in        I=120  sched_hazard ``a_iteration_bound``
+cycles with the staging free                               (first iteration only)
+iteration end to the continue or stop decision      S=12   term_bounds ``a_settle_bound``
+iterations of an attempt, against the limit         L, R   term_bounds ``a_iteration_limit``
+sampled at the take
+attempts of a sector: one, or two when retry was    2      term_bounds ``a_one_retry``
+enabled at the take
+stop decision to the result offer (same cycle) or   1      term_bounds ``a_stop_result``
+the retry start
+result offer to its take by brd_out                 W=8    out_order ``a_offer_to_take``
+staging busy after a take                           G=2    out_order ``a_staging_bound``
+result offer, the final stop, to its status beat    X=16   out_order ``a_offer_to_status``
+status beat to the release of its buffer            1      out_order ``a_release_after_status``
+==================================================  =====  ========================================
 
-brd_term decodes one sector at a time, in order, and takes the next one only once its result register is empty. A newly loaded sector has at most two sectors ahead of it, one per other channel buffer. Each sector costs at most (L + R) iterations of I + S cycles, where L is the iteration limit and R the retry limit (0 without retry), plus four cycles for the take, the start and a retry start, plus up to O cycles waiting for brd_out to take the result and up to O cycles of staging wait in the first iteration. So from its report a sector's buffer is released within
+Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free. Until it is proved for every iteration we use its present proven value, 120 cycles for the first iteration at the formal configuration. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
 
-    B = 10 + 3 * ((L + R) * (I + S) + 2 * O + 4) + O cycles,
+brd_term takes a sector one cycle after its result register is empty and the sector is loaded, starts it a cycle later, and offers the result in the cycle of the final stop, so a sector holds brd_term from its take to the next take for at most
 
-which at the formal configuration and the default registers (L = 20, no retry) is 8,012 cycles, and 15,932 with a retry at limit 20. The parts are proved at the formal configuration only, I for the first iteration only, and the sum is ours, not a solver's.
+    C = (L + R) * (I + S) + G + W + 3 cycles,
+
+and its buffer is released at most (L + R) * (I + S) + G + X + 3 cycles after its take. A sector reported when nothing is ahead of it is taken within 11 cycles. A newly reported sector has at most two sectors ahead of it, one in each other channel buffer, and its report means that the sector before those has been released, so the first of them is taken within 11 cycles of the report. From its report, the buffer of the worst sector, with one sector decoding and one waiting ahead of it, is released within
+
+    B = 3 * (L + R) * (I + S) + 3 * G + 2 * W + X + 20 cycles.
+
+At the formal configuration I + S = 132, and 3 * G + 2 * W + X + 20 = 58:
+
+================================  ===========================  ===================================
+registers                         one sector, report to        worst sector, report to release (B)
+                                  release
+================================  ===========================  ===================================
+L = 20, no retry                  2,672                        7,978
+L = 20, retry with R = 20         5,312                        15,898
+L = 31, no retry                  4,124                        12,334
+L = 31, retry with R = 31         8,216                        24,610
+================================  ===========================  ===================================
+
+A single sector's figure is (L + R) * (I + S) + G + X + 14 cycles. The parts are proved at the formal configuration only, and I only for the first iteration of an attempt started in the first 14 cycles after reset, so the bound is complete only once the iteration bound holds for every iteration. The decoder model of term_bounds ends an iteration at a free time, so S, the limits and the retry hold whatever I is. The figures take the output as never held. Output back-pressure and input idles add their own cycles.
+
+The testbench watchdog (``sector_budget`` in ``dv/tb/brd_tb.sv``) gives every queued sector its share C of this bound at the configuration under test, with I = NB_ROWS * (GROUPS * NB_COLS + ROUND_TRIP + 1), which is 120 at the formal configuration, and with W and G scaled by the output beats (BEATS_OUT + 8 and BEATS_OUT + 1). Its load and unload are stretched by the test's input idle and output stall rates, and 2,000 cycles a sector leave room for the gaps between test phases. The watchdog fails the test when it fires. This formula for I and the scaling of W and G with BEATS_OUT are not proved at other configurations. The brd_out checker asserts the scaled W, G and X whenever the output was not held, so every test with an unheld output checks them.
 
 Assumptions and cut points
 --------------------------
 
-=============  ==========================================================================================
-proof          assumptions
-=============  ==========================================================================================
-vnu_list       old C2V with the APP words, layer below 3, commands only after a start, offset only when drained
-sched_hazard   start only between attempts, one continue or stop after each iteration end, buffer below 3
-ingest_order   an offered input beat is held until taken, releases in load order and one at a time
-term_order     reports in buffer turn, only to a buffer whose last result was taken, and the decoder model
-out_order      an offered result is held until taken
-=============  ==========================================================================================
+Each proof constrains the inputs of its units only by the rules below. A rule at a unit boundary is proved as an assertion on the unit that drives it, so the proofs compose. The rules of the input stream are those of :doc:`interface`, which the environment must keep.
+
+=====================  ========================  ==============================================  ==================================================
+boundary               assumed by                rule                                            proved by
+=====================  ========================  ==============================================  ==================================================
+input to brd_in        ingest_order              an offered input beat is held until taken       the environment, by :doc:`interface`
+brd_in to brd_term     term_order, term_bounds   sector reports in buffer turn 0, 1, 2           ingest_order ``a_report_buffer_turn``
+brd_in to brd_term     term_order, term_bounds   a report only to a buffer whose last result     ingest_order ``a_report_buffer_free`` (only to a
+                                                 was taken                                       released buffer), with out_order
+                                                                                                 ``a_release_after_status`` (a release only after
+                                                                                                 the status beat of a taken result of that buffer)
+brd_term to brd_sched  sched_hazard,             a start only between attempts, on a buffer      term_bounds ``a_start_idle`` and
+                       sched_contract            below 3                                         ``a_buffer_range``
+brd_term to brd_sched  sched_hazard,             one continue or stop, never both, only after    term_bounds ``a_decision``
+                       sched_contract            an iteration end and before the next decision
+brd_sched to brd_term  term_order, term_bounds   a done pulse only in an open iteration, once,   sched_contract ``a_done_in_iteration``
+                       (decoder model)           and not before the staging was seen free in a
+                                                 first iteration
+brd_sched to brd_term  term_order, term_bounds   a done pulse no earlier than 4 cycles after     sched_contract ``a_done_quiet``
+                       (decoder model)           the last beat, and never with a beat
+brd_sched to brd_term  term_order, term_bounds   hard-decision beats only in an open iteration,  sched_contract ``a_beat_in_iteration``
+                       (decoder model)           of layers 0 to 2
+brd_sched to brd_term  term_order, term_bounds   no layer-2 beat in a first iteration before     sched_contract ``a_beat_staging``
+                       (decoder model)           the staging was seen free
+brd_term to brd_out    out_order                 an offered result is held until taken           term_order ``a_result_held``
+brd_term to brd_out    out_order                 no hard-decision beat while a result is         term_bounds ``a_result_quiet``, with the decoder
+                                                 offered                                         model's beats proved by sched_contract
+brd_out to brd_in      ingest_order              releases only of reported buffers, in report    out_order ``a_release_after_status`` and
+                                                 order                                           ``a_take_one_at_a_time``, with term_order
+                                                                                                 ``a_result_buffer`` and ``a_result_has_sector``
+brd_out to brd_in      ingest_order              never two releases in consecutive cycles        out_order ``a_release_apart``
+datapath               sched_hazard,             the retire side follows the latencies of        not proved, see below
+                       sched_contract            :doc:`units`
+=====================  ========================  ==============================================  ==================================================
+
+The inputs that no rule constrains are free: tags, length errors, registers, result ready in the brd_term proofs, output ready, the staging flag, channel and APB inputs. The syndrome counts of brd_term and the data beat of brd_out are cut points. vnu_list assumes of its own neighbours that the old C2V comes with the APP words, that a command addresses a layer below 3 and comes only after a start, and that the offset changes only when the datapath is drained. These are not yet proved on brd_mem, brd_cnu and brd_sched.
+
+The retire side of sched_hazard and sched_contract (``formal/brd_formal_retire_model.sv``) stands in for brd_mem, brd_vnu and brd_cnu between a command and its retire, APP write and retire pointer. It follows the fixed latencies of :doc:`units`, which the brd_vnu, brd_cnu and brd_mem checkers assert in every simulation, but no proof shows that those units keep them. That is the one boundary of the order and latency proofs that is left to simulation.
 
 Every proof starts from reset and sees no later reset, so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 
