@@ -191,11 +191,13 @@ endef
 # in place of the flow's own synthesis. The netlist and SDC are written as the
 # flow's synthesis results and marked old (-o), so make runs none of the
 # flow's synthesis steps. Earlier results are removed first because of that.
-# The router keeps the source latency of the virtual port clock of the layout
-# SDC at the arrival of the clock at the registers, at every stage.
+# A hook ahead of the floorplan has the router keep the source latency of the
+# virtual port clock of the layout SDC at the arrival of the clock at the
+# registers. The router's own flow variable for this is not read under the
+# stock flow.
 # $(1) flow config, $(2) netlist, $(3) layout SDC, $(4) work folder,
 # $(5) flow target
-LAYOUT_ROUTER_SETTINGS := PNR_ALIGN_VIRTUAL_CLOCKS=1
+LAYOUT_ROUTER_SETTINGS := PRE_FLOORPLAN_TCL=$(abspath tools/layout_port_clock.tcl)
 
 define layout_run
 [ -n "$(ROUTER_EXE)" ] || { echo "$(ROUTER) not found"; exit 1; }
