@@ -191,14 +191,8 @@ endef
 # in place of the flow's own synthesis. The netlist and SDC are written as the
 # flow's synthesis results and marked old (-o), so make runs none of the
 # flow's synthesis steps. Earlier results are removed first because of that.
-# A hook ahead of the floorplan has the router keep the source latency of the
-# virtual port clock of the layout SDC at the arrival of the clock at the
-# registers. The router's own flow variable for this is not read under the
-# stock flow.
 # $(1) flow config, $(2) netlist, $(3) layout SDC, $(4) work folder,
 # $(5) flow target
-LAYOUT_ROUTER_SETTINGS := PRE_FLOORPLAN_TCL=$(abspath tools/layout_port_clock.tcl)
-
 define layout_run
 [ -n "$(ROUTER_EXE)" ] || { echo "$(ROUTER) not found"; exit 1; }
 [ -f "$(FLOW_HOME)/Makefile" ] || { echo "FLOW_HOME does not hold the stock flow"; exit 1; }
@@ -208,7 +202,7 @@ mkdir -p $$results && cp $(2) $$results/1_2_yosys.v && cp $(3) $$results/1_2_yos
 start=$$(date +%s); \
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(4) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER_EXE) \
-  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) $(LAYOUT_ROUTER_SETTINGS) \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) \
   -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc $(5) > $(4)/flow.log 2>&1; \
 rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
 [ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }
