@@ -106,29 +106,41 @@ The run has the cells, registers and macros of the last column of the table abov
 Layout at Z = 32, P = 8
 -----------------------
 
-``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk``. The work folder is ``build/pnr``. At this size the build has 438,373 cells, 71,872 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +53.7 ps before repair. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in under half an hour, so we do not split it into units.
+``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk`` and the layout constraints of ``syn/pnr/brd_top.sdc``. The work folder is ``build/pnr``, and the routed netlist, which the equivalence check reads, is ``build/pnr/results/asap7/brd_top/base/6_final.v``. At this size the shipped RTL has 439,201 cells, 72,154 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +274.3 ps before repair. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in about an hour on four cores, so we do not split it into units.
 
-The flow reads both ASAP7 corners (WC and BC) at every stage, keeps a halo of 2 um around the macros and sizes the core for 40% utilization, which gives a die of 721.5 um square. The macros take about 70% of the cell area, so the standard cells are spread thinly between them. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``), because without a margin four write-data pins of the row-state macros ended 1.2 ps short at the fast corner once the routed wires were extracted. A hook (``syn/pnr/signoff_report.tcl``) runs after the final report and prints the signal nets that have no wires and the worst setup and hold endpoints at each corner. ``make pnr`` prints these figures and fails on a router DRC violation, an open net or a violated check.
+The flow reads both ASAP7 corners (WC and BC) at every stage, keeps a halo of 2 um around the macros and sizes the core for 40% utilization, which gives a die of 721.9 um square. The macros take about 70% of the cell area, so the standard cells are spread thinly between them. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. The layout constraints are those of synthesis, with ``rst_n`` timed like the other inputs into the two flops of the reset synchronizer.
 
-The run with the hold margin reached GDS with every net routed:
+After the final report a hook (``syn/pnr/signoff_report.tcl``) works on the routed block with its wires extracted. It counts the signal nets that have no wires, checks that every port but ``clk`` has both a minimum and a maximum delay, and prints the worst setup, hold, recovery and removal slack at each corner with its endpoint, followed by the five worst endpoints of each path group. ``make pnr`` collects these figures, the router's DRC and antenna counts and the stage times, prints them, and fails on an open net, a DRC or antenna violation, a port without both delays, a negative slack, or a figure that it cannot find or read. ``make pnr-report`` does the same on the last run.
 
-=====================================  ==================  ====================
-figure                                 value               make target
-=====================================  ==================  ====================
-signal nets, without wires             534,215, none       ``make pnr``
-router DRC violations                  0                   ``make pnr``
-antenna violations                     0                   ``make pnr``
-worst setup slack, WC                  +65.0 ps            ``make pnr``
-worst setup slack, BC                  +455.2 ps           ``make pnr``
-worst hold slack, WC                   +54.0 ps            ``make pnr``
-worst hold slack, BC                   +1.2 ps             ``make pnr``
-worst recovery slack, WC               +722.6 ps           ``make pnr``
-worst removal slack, BC                +34.9 ps            ``make pnr``
-cell area after layout                 213,418 um2         ``make pnr``
-run time of the layout                 23 minutes          ``make pnr``
-=====================================  ==================  ====================
+We made two attempts at a clean layout, and neither is clean. The first ran on the RTL before the counters were split, with the constraints above. The second ran on the RTL as it ships, with every port delay moved to a virtual clock that the router kept at the arrival of ``clk`` at the registers:
 
-The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to output described above. It missed by 364 ps after placement and by 10 ps after clock tree synthesis and its repair, and the routed block meets it by 65 ps once the wires are extracted. We would rather not depend on that, so the response has since been registered in the setup phase, and the layout has not been run again. The hold slack at BC is thin and sits on the write-data pins of the row-state macros, whose Liberty has one corner only. On a shared 8-core machine clock tree synthesis with its hold repair took 7 of the 23 minutes and detailed routing 4. Synthesis ahead of the layout took about 4 minutes.
+========================================  =============  ===========================  ============
+figure                                    first run      second run                   make target
+========================================  =============  ===========================  ============
+signal nets, without wires                532,280, none  not reached                  ``make pnr``
+router DRC violations                     0              10,808 when stopped          ``make pnr``
+antenna violations, nets and pins         0 and 0        not reached                  ``make pnr``
+ports without a minimum or maximum delay  none of 368    not reached                  ``make pnr``
+worst setup slack, WC                     -45.7 ps       not reached                  ``make pnr``
+worst setup slack, BC                     +835.3 ps      not reached                  ``make pnr``
+worst hold slack, WC                      +50.9 ps       not reached                  ``make pnr``
+worst hold slack, BC                      +8.0 ps        not reached                  ``make pnr``
+worst recovery slack, WC                  +799.0 ps      not reached                  ``make pnr``
+worst recovery slack, BC                  +1,377.5 ps    not reached                  ``make pnr``
+worst removal slack, WC                   +157.0 ps      not reached                  ``make pnr``
+worst removal slack, BC                   +72.6 ps       not reached                  ``make pnr``
+cell area after layout                    213,132 um2    not reached                  ``make pnr``
+run time of the layout stages             3,204 s        stopped after 51 minutes     ``make pnr``
+peak memory of a layout stage             6.8 GB         8.0 GB when stopped          ``make pnr``
+========================================  =============  ===========================  ============
+
+The first run is the best one. It misses setup at WC by 45.7 ps on the flop of ``apb_pslverr``, which the APB decode reaches from ``apb_paddr``. The ports are timed against ``clk`` at the port, while the tree reaches the registers about 527 ps later at WC, so every input path has to be about as slow as the tree to meet hold at BC. Hold repair put 18,253 buffers into the block after clock tree synthesis, and the 24 on the path from ``apb_paddr[5]`` took the decode past the clock. Its thinnest hold figure is +8.0 ps at BC, on a write-data pin of an extrinsic-buffer macro. That is less than half of the 20 ps that repair aims for on the global routes, and we would not call it enough. It is measured at the fast corner on extracted wires with propagated clocks, but the flow times no crosstalk and no on-chip variation, and these 8 ps are all that would be left for them.
+
+The second run removes the hold padding of the inputs, and clock tree synthesis added 842 hold buffers instead of 18,253. The router brackets the virtual clock between the soonest and the latest arrival of ``clk`` at a register, though, which was 479.7 to 1,208.3 ps on the global routes. The late side delays the capture of every output for hold by more than a nanosecond, so the outputs missed hold after the repair on the global routes by up to 666.9 ps (at ``m_axis_tdata[0]``), -63.1 ns in all. The late side also moved the launch of every input, and the APB writes into ``offset`` missed setup by 62.8 ps. Hold repair cannot mend the outputs without a nanosecond of buffers on each. The block was also far more crowded than in the first run: the first global routes overflowed by 984,350 tracks against 341,478, global routing took 578 s against 89 s, and detailed routing still had 10,808 violations after its fourth pass, against 1,445 after the third. We stopped the run there, because the hold misses at the outputs alone decided it. These two figures are those that the repair reports for the worse corner, on wires estimated from the global routes. The run has no final report, so the table has none of its figures.
+
+The layout constraints in the repository are those of the first run, and the shipped RTL has not been laid out with them. The next attempt should time the ports against a virtual clock with a fixed source latency near the arrival of the tree at most registers, about 540 ps, and find out which registers see the clock at 1.21 ns.
+
+An earlier layout, on the RTL before the APB response was registered, met the clock at WC by 65.0 ps on ``apb_pslverr``, which was then a path from input to output.
 
 What was run
 ------------
