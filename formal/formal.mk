@@ -12,8 +12,10 @@ FORMAL_JOBS ?= 2
 # limit is undecided, and undecided is a failure.
 FORMAL_PROOFS ?= \
   vnu_list:300 \
+  vnu_compare:300 \
   vnu_rank:300 \
-  vnu_order:120 \
+  vnu_key:600 \
+  vnu_order:300 \
   sched_hazard:900 \
   ingest_order:600 \
   term_order:600 \

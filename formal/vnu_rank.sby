@@ -1,3 +1,7 @@
+[tasks]
+count
+winner
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
+count: read_slang -D BRD_FORMAL_VNU_RANK -D BRD_FORMAL_VNU_COUNT -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
+winner: read_slang -D BRD_FORMAL_VNU_RANK -D BRD_FORMAL_VNU_WINNER -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
 prep -top brd_formal_vnu_sort
 
 [files]

@@ -1,0 +1,21 @@
+[tasks]
+pipe
+transitive
+
+[options]
+mode prove
+pipe: depth 1
+
+[engines]
+pipe: smtbmc yices
+transitive: abc pdr
+
+[script]
+pipe: read_slang -D BRD_FORMAL_VNU_COMPARE -D BRD_FORMAL_VNU_PIPE -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
+transitive: read_slang -D BRD_FORMAL_VNU_COMPARE -D BRD_FORMAL_VNU_TRANSITIVE -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
+prep -top brd_formal_vnu_sort
+
+[files]
+rtl rtl
+formal formal
+dv/cfg/brd_code_z4_c4_pkg.sv dv/cfg/brd_code_z4_c4_pkg.sv
