@@ -25,8 +25,11 @@ vnu_rank        brd_vnu_sort    no two field elements get the same rank         
 vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    PDR                     undecided
                                 their elements, and no element left out ahead of the last
                                 slot
-sched_hazard    brd_sched       no APP read before the previous layer's write to that       bounded, 135 cycles     302 s
-                                symbol is retired, and an iteration ends within 120 cycles
+sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   135 s
+                                symbol is retired, in every iteration, attempt and sector,  unbounded
+                                and no read and write in one APP sub-bank
+sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     411 s
+                                within 134 cycles, not counting staging-busy cycles         from the pulse
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  PDR, unbounded          182 s
                                 length errors, in buffer turn, each to a free buffer
 term_order      brd_term        one result per reported sector, in order, held until        k-induction, 20 steps   132 s
@@ -51,11 +54,36 @@ Sorting is the hard part. brd_vnu_sort ranks each element by counting the elemen
 Layer hazards
 -------------
 
-brd_sched runs against a model of the retire side that follows the datapath timing of :doc:`units`: the output phase of a group starts LAT_LAST_TO_RETIRE cycles after its last column is issued, retires one column a cycle, writes the APP LAT_MEM_WRITE cycles later and shows the write on the retire pointer one cycle after that. brd_term is replaced by free start, continue and stop pulses that keep the handshake (a start only between attempts, one decision after each iteration end), and the staging flag is free.
+brd_sched runs against a model of the retire side in which the datapath is a delay line (``formal/brd_formal_retire_model.sv``). Column j of a group is written to the APP RAM LAT_LAST_TO_WRITE + j cycles after the group's last column was on ``sched_cmd``, and shows on the retire pointer one cycle later with the sequence number, layer and group of that command. The brd_mem checker asserts in every simulation that the real datapath does exactly this: each column retires LAT_LAST_TO_RETIRE + j cycles after its group's last column, one column a cycle, with that command's place and sequence number, and the pointer follows the write with the same context. brd_term is replaced by free start, continue and stop pulses, and the staging flag is free.
 
-The wrapper watches one symbol, a free constant, so the proof holds for every symbol. It records the sequence number of the layer that last wrote the symbol, and in the cycle each APP read reaches the RAM it checks that the symbol was written by the layer before (sequence number one less) in an earlier cycle. Reads of the first layer of an attempt come from the channel buffer and are not checked. The same run checks that an iteration ends within 120 cycles of its start or continue pulse, not counting cycles in which the staging is busy, and that the model's output phases never overlap.
+The wrapper watches one symbol, a free constant, so the proof holds for every symbol. It records the sequence number of the last write of the symbol, and in the cycle each APP read reaches the RAM it checks that a read of a window holding the symbol finds it written by the layer before (sequence number one less) in an earlier cycle. Reads of layer 0 in the first iteration of an attempt come from the channel buffer and are not checked. The same run proves that a read and a write never use one APP sub-bank in one cycle.
 
-PDR did not close this proof in ten minutes, so it is a bounded check of 135 cycles from reset. An iteration takes about 120 cycles here, so an attempt started in the first cycles after reset has its whole first iteration inside the depth, and every read of its layers 1 and 2 is checked, for every start time, decision time and staging pattern that fits. The iteration bound is checked for iterations that start by cycle 14. Later iterations start from the same drained pipeline, so they repeat the interlock cases of the first, but that argument is not part of the proof, and the 8-bit sequence number wraps only after 256 layers, far beyond the depth. The brd_sched checker asserts the same hazard rule in every simulation.
+The proof is unbounded. It closes by k-induction at depth 2 with these lemmas on the state of the unit and the model:
+
+* The generator stages hold consecutive places of the walk, with the flags and the interlock target of their place, and the last command issued is the place before the head.
+* The groups on the delay line follow the last write one by one in walk order, NB_COLS or more cycles apart, and the head's group follows the newest of them.
+* The pointer of brd_sched, new or held, is the last write, and the watched symbol carries the sequence number of the last write's layer once that layer has passed it, otherwise the one before.
+* The groups in flight are at most one layer ahead of the last write and the head at most two. While an iteration runs, the last write belongs to it or is the end of the iteration before, and between iterations the delay line is empty.
+* The retire prediction of brd_sched matches the delay line, and an extrinsic bank that is still held was taken by the group on the line EXT_BANK_HOLD - 1 - count cycles back.
+
+The lemmas compare sequence numbers only by their difference, so they hold through the wrap of the 8-bit number, and the induction covers every iteration, iteration boundary, retry attempt and new sector, not only the first. As a check that the proof can fail, the interlock with the sequence number comparison removed (the fault of design-review row R9) gives a stale layer-1 read 13 cycles after reset.
+
+The cover task shows from reset a checked layer-1 read (cycle 43), a checked read of layer 0 after an iteration boundary (cycle 125), a retry attempt (a start with the buffer of the attempt before) and the attempt of another sector (both cycle 123). To keep its search short it gives every pulse as soon as the rules allow and keeps the staging free, which can only make the events harder to reach.
+
+The proofs leave out what the model stands for. That the datapath retires as the delay line does is asserted in simulation by the brd_mem checker, not proved, and the rules on brd_term's pulses are to be proved on brd_term. The unit is reset once, at the start. The values on the APP words are not looked at, only which layer wrote a symbol last.
+
+Iteration bound
+~~~~~~~~~~~~~~~
+
+Every iteration ends within
+
+    I = NB_ROWS * (GROUPS * (NB_COLS + 1) + 1 + DRAIN) - 1
+
+cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
+
+sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. Two steps of the proof are argued, not proved. A longer hold cannot change the result: after DRAIN cycles of holding the delay line is empty and the state no longer changes, so a longer hold behaves as a hold of DRAIN cycles. The start state has sequence number 0 and extrinsic bank 0: the unit only compares sequence numbers with each other, so adding a constant to all of them gives the same run, and between iterations every bank is free, so the bank rotation looks the same from any bank. Left free, these two values made the check several times slower.
+
+The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
 
 Sector order
 ------------
@@ -97,7 +125,13 @@ Assumptions and cut points
 proof          assumptions
 =============  ==========================================================================================
 vnu_list       old C2V with the APP words, layer below 3, commands only after a start, offset only when drained
-sched_hazard   start only between attempts, one continue or stop after each iteration end, buffer below 3
+sched_hazard   brd_term: a start only while no attempt runs (before the first start or after a stop), with a buffer below 3
+               brd_term: after each done pulse at most one continue or stop, never both in one cycle, and neither at any other time
+               brd_out: none, the staging flag is free in every cycle
+               datapath: column j of a group is written LAT_LAST_TO_WRITE + j cycles after the group's last column is on sched_cmd
+               datapath: the retire pointer shows each write one cycle later with the command's sequence number, layer and group
+               datapath: an APP read reaches the RAM LAT_CMD_TO_RAM cycles after its command and sees every write of an earlier cycle
+sched_bound    the rules of sched_hazard, and a start state that its lemmas allow
 ingest_order   an offered input beat is held until taken, releases in load order and one at a time
 term_order     reports in buffer turn, only to a buffer whose last result was taken, and the decoder model
 out_order      an offered result is held until taken

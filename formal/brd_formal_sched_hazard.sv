@@ -1,7 +1,4 @@
-// Layer hazard and iteration bound proofs of brd_sched against a delay-line
-// retire side. With BRD_FORMAL_SCHED_BOUND defined the wrapper starts at an
-// iteration start instead of reset, in a state the lemmas of the hazard proof
-// allow, and checks the iteration bound.
+// Layer hazard and iteration bound of brd_sched, with the datapath as a delay line
 module brd_formal_sched_hazard
   import brd_pkg::*;
 (
@@ -30,7 +27,8 @@ module brd_formal_sched_hazard
     $error("brd_formal_sched_hazard: built for LAT_CMD_TO_RAM = 1");
   end
 
-  // Reset in the first cycle only, or never for the bound
+  // Reset in the first cycle only. The bound starts without a reset, at an
+  // iteration start that the lemmas of the hazard proof allow.
   logic rst_n;
   logic first = 1'b1;
 
@@ -572,13 +570,18 @@ module brd_formal_sched_hazard
 `else
 
   // Every iteration starts at a start or continue pulse in a state that the
-  // lemmas of the hazard proof allow
+  // lemmas of the hazard proof allow. The sequence number and the next
+  // extrinsic bank are fixed there, because the unit only compares sequence
+  // numbers with each other and every bank is free between iterations, so
+  // their values do not change its timing, and left free they make the
+  // search far slower.
   always_comb begin
     if (first) begin
       m_iteration_start :
       assume (lemma_walk && lemma_state && lemma_command && lemma_line && lemma_pointer &&
               lemma_window && lemma_predict &&
               ((state_idle && term_sched_start) || (state_decide && term_sched_continue)));
+      m_iteration_symmetry : assume (u_sched.issue_seq == '0 && u_sched.ext_bank_next == '0);
     end
   end
 

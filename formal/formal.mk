@@ -15,6 +15,7 @@ FORMAL_PROOFS ?= \
   vnu_rank:300 \
   vnu_order:120 \
   sched_hazard:600 \
+  sched_bound:900 \
   ingest_order:600 \
   term_order:600 \
   out_order:300
