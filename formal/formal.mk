@@ -17,6 +17,7 @@ FORMAL_PROOFS ?= \
   vnu_key:600 \
   vnu_order:300 \
   sched_hazard:600 \
+  sched_bound:900 \
   ingest_order:300 \
   term_order:600 \
   term_bounds:300 \
