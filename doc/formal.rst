@@ -29,7 +29,7 @@ sched_hazard    brd_sched       no APP read before the previous layer's write to
                                 symbol is retired, and an iteration ends within 120 cycles
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  k-induction, 4 steps    7 s
                                 length errors, in buffer turn, each to a free buffer
-term_order      brd_term        one result per reported sector, in order, held until        k-induction, 14 steps   114 s
+term_order      brd_term        one result per reported sector, in order, held until        k-induction, 14 steps   111 s
                                 taken
 term_bounds     brd_term        the brd_sched handshake, iterations within the sampled      k-induction, 16 steps   36 s
                                 limit, at most one retry, a decision within 12 cycles of
@@ -71,7 +71,7 @@ The order from the input stream to the output stream is proved unit by unit, and
 * term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 14 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline).
 * term_bounds: the same wrapper with ``BRD_FORMAL_TERM_BOUNDS`` defined, which swaps the order assertions for those of the handshake toward brd_sched (a start only between attempts and on a buffer below 3, exactly one continue or stop after each iteration end), the attempt bounds of `Sector latency`_, and that no hard-decision beat arrives while a result is offered. It closes by k-induction at 16 steps with lemmas on the attempt (state against the handshake, iteration count, sampled registers). Together in one proof the two sets did not close in ten minutes.
 * out_order: brd_out with results offered by a free source that holds each until it is taken, free output ready, and free hard-decision, channel and APB inputs, except that no hard-decision beat arrives while a result is offered. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output, and two releases are never in consecutive cycles.
-* sched_contract: brd_sched with the retire side of sched_hazard (``formal/brd_formal_sched_env.sv`` holds the two and the brd_term handshake that term_bounds proves). It proves the rules of the decoder model on brd_sched itself (see below). PDR did not close it in ten minutes, so like sched_hazard it is a bounded check of 135 cycles from reset, which holds the whole first iteration of an attempt started in the first 14 cycles, its done pulse and the decision after it. Later iterations and a retry start from a drained pipeline, but that argument is not part of the proof. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
+* sched_contract: brd_sched with the retire side of sched_hazard (``formal/brd_formal_sched_env.sv`` holds the two and the brd_term handshake that term_bounds proves). It proves the rules of the decoder model on brd_sched itself (see below). PDR did not close it in ten minutes, so like sched_hazard it is a bounded check of 135 cycles from reset, which holds the whole first iteration of an attempt started in the first 14 cycles, its done pulse and the decision after it. Later iterations and a retry start from a drained pipeline, but that argument is not part of the proof. A k-induction at 36 steps, with lemmas on the generator stages, the layers in flight on the retire side and the handshake, passed its base case, but its induction step was still undecided after 15 minutes. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
 
 The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order and term_bounds. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats of layers 0 to 2 with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free. sched_contract checks each of these rules as an assertion on brd_sched, with the retire of the retire model as the hard-decision beat, which is where brd_vnu puts it (``vnu_hd_valid`` comes with the APP write of the retire). The contract proof found that the model had held the done pulse back one cycle too long (five cycles after the last beat where brd_sched can give it after four), which left the earliest done pulse out of term_order. The model now allows it, and both brd_term proofs pass with it.
 
