@@ -263,6 +263,40 @@ module brd_term_checker
   assert property (@(posedge clk) disable iff (!rst_n) settle_age <= SETTLE_BOUND)
   else $error("no decision %0d cycles after the iteration end", SETTLE_BOUND);
 
+  // Iterations as sched_contract proves them on brd_sched: hard-decision
+  // beats of layers 0 to 2 only between a start or continue and the done
+  // pulse, which comes at least LAST_BEAT_TO_DONE cycles after the last beat
+  localparam int LAST_BEAT_TO_DONE = LAT_MEM_WRITE + 2;
+
+  logic iteration_open;
+  int beat_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iteration_open <= 1'b0;
+      beat_age <= LAST_BEAT_TO_DONE;
+    end else begin
+      if (term_sched_start || term_sched_continue) begin
+        iteration_open <= 1'b1;
+      end else if (sched_term_iter_done) begin
+        iteration_open <= 1'b0;
+      end
+      if (vnu_hd_valid) begin
+        beat_age <= 1;
+      end else if (beat_age < LAST_BEAT_TO_DONE) begin
+        beat_age <= beat_age + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vnu_hd_valid |-> iteration_open && int'(vnu_hd_ctx.layer) < NB_ROWS)
+  else $error("hard-decision beat outside an iteration");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_term_iter_done |-> !vnu_hd_valid && beat_age == LAST_BEAT_TO_DONE)
+  else $error("iteration done %0d cycles after a hard-decision beat", beat_age);
+
   // Attempts of a sector against the registers sampled at its take: at most
   // one retry, and only when enabled, and no iteration past the limit. A
   // sector ends with the offer of its result.
