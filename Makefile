@@ -237,7 +237,9 @@ fer:
 # Test runner
 # Every check becomes an item file (label, command, known flag, time limit)
 # under build/test/items. A second make runs them in parallel, builds first,
-# and the summary counts the results.
+# and the summary counts the results. The unit benches of the coverage merge
+# also run in Verilator in make test. make ci leaves those items out, because
+# its coverage item builds and runs the same benches in the same folders.
 TEST_DIR := $(BUILD_DIR)/test
 ITEM_DIR := $(TEST_DIR)/items
 RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory
@@ -294,6 +296,12 @@ if [ -f $(UNIT_TESTS) ]; then \
     item 01-build-unit-$$bench-$$(basename $$list .f) "build unit $$bench $$list" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
     item 20-unit-$$tag "unit $$bench $$seed$${plusargs:+ $$plusargs}" \
       "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+    if [[ " $(ITEM_GROUPS) " != *" static "* && " $(COVERAGE_UNIT_LISTS) " == *" $$list "* ]]; then \
+      item 02-build-vunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
+        "$(RUN_MAKE) coverage-unit-build TB=$$bench FLIST=$$list" "" $$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
+      item 21-vunit-$$tag "Verilator unit $$bench $$seed$${plusargs:+ $$plusargs}" \
+        "$(RUN_MAKE) coverage-unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+    fi; \
   done < <(clean_list $(UNIT_TESTS)); \
 else \
   item 18-unit-list "unit test list" "echo missing file $(UNIT_TESTS); exit 1" "" 10; \

@@ -5,20 +5,45 @@ ifeq ($(and $(value write_key),$(value SIM_SOURCES)),)
 $(error dv/coverage.mk must be included after write_key and SIM_SOURCES are defined)
 endif
 
-# Two small configurations and the runs of the top-level list at them. z16_p16
-# adds the P = 16 branches of the shipped build that z32_p8 does not elaborate.
-COVERAGE_CFGS ?= z32_p8 z16_p16
+# The shipped configuration, two small ones and the runs of the top-level
+# list at them. z32_p8 elaborates the P = 8 branches and z16_p16 the flop RAMs
+# of brd_ram_sp, which the shipped build does not. A run at the shipped size
+# takes about ten times as long as at z32_p8, so only some tests run there.
+COVERAGE_CFGS ?= default z32_p8 z16_p16
 COVERAGE_TESTS ?= converge allzero_sat fail_limit zero_syndrome mixed retry corners framing reset_mid \
   reg_update regs random no_converge retry_offset reg_decode
+COVERAGE_TESTS_default ?= converge mixed retry framing reset_mid regs
+coverage_tests = $(or $(COVERAGE_TESTS_$(1)),$(COVERAGE_TESTS))
+COVERAGE_PAIRS = $(foreach cfg,$(COVERAGE_CFGS),$(addprefix $(cfg)/,$(call coverage_tests,$(cfg))))
+# Unit benches, by file list, whose lines of the unit list join the merge
+COVERAGE_UNIT_LISTS ?= dv/unit/cnu/tb.f dv/unit/vnu/tb.f
 COVERAGE_MIN ?= 90
 COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
 COVERAGE_RTL_DIR ?= rtl
 COVERAGE_BUILD_TIMEOUT ?= 1800
+# Builds run side by side, each compiling on JOBS jobs
+COVERAGE_BUILD_JOBS ?= 2
 
 COVERAGE_ROOT = $(BUILD_DIR)/coverage
 COVERAGE_BUILDS = $(foreach cfg,$(COVERAGE_CFGS),$(COVERAGE_ROOT)/$(cfg)/build.ok)
 coverage_key = $(call cfg_list,$(1)) $(UNITS_LIST) $(RAM_MODELS_LIST) $(CHECKERS_LIST) $(TB_LIST) \
   $(TB_TOP) $(DPI_SOURCES) $(DPI_INCLUDE) $(COV_QUICK_MAKEFLAGS)
+
+# A unit bench build is named by its bench and file list, unit-brd_cnu_tb-tb
+# for dv/unit/cnu/tb.f, and the list is found again from that name
+unit_cov_name = unit-$(1)-$(basename $(notdir $(2)))
+unit_cov_bench = $(word 2,$(subst -, ,$(1)))
+unit_cov_list = dv/unit/$(patsubst brd_%_tb,%,$(call unit_cov_bench,$(1)))/$(word 3,$(subst -, ,$(1))).f
+unit_cov_key = $(RAM_MODELS_LIST) $(call unit_cov_list,$(1)) $(call unit_cov_bench,$(1)) $(DPI_SOURCES) \
+  $(DPI_INCLUDE) $(COV_QUICK_MAKEFLAGS)
+clean_list = sed -e 's/\#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $$//' -e '/^$$/d' $(1)
+
+# Unit benches of the list at the chosen file lists
+COVERAGE_UNIT_BENCHES := $(if $(wildcard $(UNIT_TESTS)),$(shell $(call clean_list,$(UNIT_TESTS)) | \
+  awk -v lists=' $(strip $(COVERAGE_UNIT_LISTS)) ' 'index(lists, " " $$2 " ") { print $$1 "-" $$2 }' | sort -u))
+COVERAGE_UNIT_NAMES = $(foreach pair,$(COVERAGE_UNIT_BENCHES),\
+  $(call unit_cov_name,$(word 1,$(subst -, ,$(pair))),$(word 2,$(subst -, ,$(pair)))))
+COVERAGE_UNIT_BUILDS = $(foreach name,$(COVERAGE_UNIT_NAMES),$(COVERAGE_ROOT)/$(name)/build.ok)
 
 # One run, chosen by these four
 COVERAGE_CFG ?= $(firstword $(COVERAGE_CFGS))
@@ -28,18 +53,38 @@ COVERAGE_PLUSARGS ?=
 COVERAGE_DIR = $(COVERAGE_ROOT)/$(COVERAGE_CFG)
 COVERAGE_LOG = $(COVERAGE_DIR)/runs/$(COVERAGE_TEST)_$(COVERAGE_SEED)$(call plusargs_tag,$(COVERAGE_PLUSARGS)).log
 
+# One unit bench run, chosen by TB, FLIST, SEED and PLUSARGS
+COVERAGE_UNIT_DIR = $(COVERAGE_ROOT)/$(call unit_cov_name,$(TB),$(FLIST))
+COVERAGE_UNIT_LOG = $(COVERAGE_UNIT_DIR)/runs/$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
+
 # The runs are sub-makes of the makefile that included this one, and they
 # take the command line's variables along
 COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST))
 
 ifneq ($(filter coverage coverage-build,$(MAKECMDGOALS)),)
 $(foreach cfg,$(COVERAGE_CFGS),$(call write_key,$(COVERAGE_ROOT)/$(cfg)/build.key,$(call coverage_key,$(cfg))))
+$(foreach name,$(COVERAGE_UNIT_NAMES),$(call write_key,$(COVERAGE_ROOT)/$(name)/build.key,$(call unit_cov_key,$(name))))
+endif
+ifneq ($(filter coverage-unit-build,$(MAKECMDGOALS)),)
+$(call write_key,$(COVERAGE_UNIT_DIR)/build.key,$(call unit_cov_key,$(call unit_cov_name,$(TB),$(FLIST))))
 endif
 
-.PHONY: coverage coverage-build coverage-run coverage-report
+.PHONY: coverage coverage-build coverage-run coverage-unit-build coverage-unit-run coverage-report
 
 # The coverage build takes longer than the simulator's on two cores
 $(COVERAGE_ROOT)/%/build.ok: BUILD_TIMEOUT = $(COVERAGE_BUILD_TIMEOUT)
+
+# Unit benches, each from its own file list
+$(COVERAGE_ROOT)/unit-%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/unit-%/build.key
+	rm -f $@
+	mkdir -p $(@D)
+	$(call need_files,$(call unit_cov_list,unit-$*) $(RAM_MODELS_LIST))
+	printf -- '-f %s\n' $(RAM_MODELS_LIST) $(call unit_cov_list,unit-$*) > $(@D)/files.f
+	echo "building the coverage bench unit-$*"
+	date +%s > $(@D)/build.start
+	$(call cov_compile_quick,$(@D),$(@D)/files.f,$(call unit_cov_bench,unit-$*))
+	echo "coverage bench unit-$* built in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
+	touch $@
 
 $(COVERAGE_ROOT)/%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/%/build.key
 	rm -f $@
@@ -53,7 +98,9 @@ $(COVERAGE_ROOT)/%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/%/build.key
 	echo "coverage testbench of $* built in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
 	touch $@
 
-coverage-build: $(COVERAGE_BUILDS)
+coverage-build: $(COVERAGE_BUILDS) $(COVERAGE_UNIT_BUILDS)
+
+coverage-unit-build: $(COVERAGE_UNIT_DIR)/build.ok
 
 # A failed run stops before its counts are written
 coverage-run:
@@ -66,24 +113,45 @@ coverage-run:
 	  rc=$$?; $(call judge_log,$(COVERAGE_LOG),$$rc,$(COV_ERROR_PATTERN),$(strip coverage $(COVERAGE_CFG) \
 	  $(COVERAGE_TEST) $(COVERAGE_SEED) $(COVERAGE_PLUSARGS)))
 
+coverage-unit-run:
+	[ -n "$(TB)" ] && [ -n "$(FLIST)" ] || { echo "TB and FLIST must be set"; exit 1; }
+	[ -f $(COVERAGE_UNIT_DIR)/build.ok ] || { echo "no coverage build of $(TB), see $(COVERAGE_UNIT_DIR)/build.log"; exit 1; }
+	mkdir -p $(COVERAGE_UNIT_DIR)/runs
+	rm -f $(basename $(COVERAGE_UNIT_LOG)).dat
+	$(call cov_execute,$(COVERAGE_UNIT_DIR),$(TB),$(SEED),+seed=$(SEED) $(PLUSARGS),$(COVERAGE_UNIT_LOG)); \
+	  rc=$$?; $(call judge_log,$(COVERAGE_UNIT_LOG),$$rc,$(COV_ERROR_PATTERN),$(strip coverage $(TB) $(SEED) $(PLUSARGS)))
+
 # Every line of the top-level list at a coverage configuration whose test is
-# chosen, JOBS runs at a time, then the report. A failed run fails the target
-# once the report is printed.
-coverage: coverage-build
-	$(call need_files,$(TOP_TESTS) $(COVERAGE_EXCLUSIONS))
-	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS)))
-	sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $$//' -e '/^$$/d' $(TOP_TESTS) | \
-	  awk -v cfgs=' $(strip $(COVERAGE_CFGS)) ' -v tests=' $(strip $(COVERAGE_TESTS)) ' \
-	  'index(cfgs, " " $$1 " ") && index(tests, " " $$2 " ")' > $(COVERAGE_ROOT)/runs.list
+# chosen, and every line of the unit list at a chosen file list, JOBS runs at
+# a time, then the report. A failed run fails the target once the report is
+# printed.
+coverage:
+	$(call need_files,$(TOP_TESTS) $(UNIT_TESTS) $(COVERAGE_EXCLUSIONS))
+	start=$$(date +%s); \
+	$(COVERAGE_MAKE) -j$(COVERAGE_BUILD_JOBS) coverage-build || exit 1; \
+	echo "coverage builds took $$(( $$(date +%s) - start )) s"
+	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES)))
+	{ $(call clean_list,$(TOP_TESTS)) | \
+	    awk -v pairs=' $(strip $(COVERAGE_PAIRS)) ' 'index(pairs, " " $$1 "/" $$2 " ") { print "top", $$0 }'; \
+	  $(call clean_list,$(UNIT_TESTS)) | \
+	    awk -v lists=' $(strip $(COVERAGE_UNIT_LISTS)) ' 'index(lists, " " $$2 " ") { print "unit", $$0 }'; \
+	} > $(COVERAGE_ROOT)/runs.list
 	for cfg in $(COVERAGE_CFGS); do \
-	  grep -q "^$$cfg " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $(TOP_TESTS) at $$cfg"; exit 1; }; \
+	  grep -q "^top $$cfg " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $(TOP_TESTS) at $$cfg"; exit 1; }; \
+	done
+	for list in $(COVERAGE_UNIT_LISTS); do \
+	  grep -q "^unit [^ ]* $$list " $(COVERAGE_ROOT)/runs.list || { echo "no run of $(UNIT_TESTS) with $$list"; exit 1; }; \
 	done
 	echo "running $$(wc -l < $(COVERAGE_ROOT)/runs.list) coverage runs on $(JOBS) jobs"
 	start=$$(date +%s); status=0; running=0; \
-	while read -r cfg test seed plusargs; do \
+	while read -r kind first second seed plusargs; do \
 	  if [ $$running -ge $(JOBS) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
-	  $(COVERAGE_MAKE) coverage-run COVERAGE_CFG=$$cfg COVERAGE_TEST=$$test COVERAGE_SEED=$$seed \
-	    COVERAGE_PLUSARGS="$$plusargs" < /dev/null & \
+	  if [ $$kind = top ]; then \
+	    $(COVERAGE_MAKE) coverage-run COVERAGE_CFG=$$first COVERAGE_TEST=$$second COVERAGE_SEED=$$seed \
+	      COVERAGE_PLUSARGS="$$plusargs" < /dev/null & \
+	  else \
+	    $(COVERAGE_MAKE) coverage-unit-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
+	  fi; \
 	  running=$$((running + 1)); \
 	done < $(COVERAGE_ROOT)/runs.list; \
 	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
@@ -97,4 +165,4 @@ coverage-report:
 	python3 scripts/coverage_report.py --merge-command '$(COV_MERGE_COMMAND)' --merged $(COVERAGE_ROOT)/merged.dat \
 	  --rtl-dir $(COVERAGE_RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MIN) \
 	  --report $(COVERAGE_ROOT)/uncovered.txt \
-	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS)))))
+	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES)))))
