@@ -424,5 +424,12 @@ module brd_mem_checker
       !(cnu_mem_state_valid && state_wr_pending && state_rd_en_s1))
   else $error("buffered row state write overwritten before it was done");
 
+  // Cover points
+  // The buffer owners are kept by brd_in, so the top level's net is read by
+  // name. A channel read then means one buffer loads and one is output.
+  c_buffers_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mem_in_rd_valid && &brd_top.in_out_buffer_busy);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -264,4 +264,28 @@ module brd_sched_checker
   ))
   else $error("last layer of the first iteration started while the staging was busy");
 
+  // Cover points
+  // The wait conditions are internal to the unit, so they are read by name
+  // through the instance this checker is bound into.
+  logic head_waiting;
+
+  assign head_waiting = brd_sched.state == brd_sched.RUN && brd_sched.head_valid_s2;
+
+  c_wait_interlock :
+  cover property (@(posedge clk) disable iff (!rst_n) head_waiting && !brd_sched.interlock_ok);
+
+  c_wait_app_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) head_waiting && !brd_sched.bank_ok);
+
+  // The extrinsic bank count already spans the hold time, so the hold never
+  // stops a command. We cover a bank taken again as early as the rotation
+  // allows instead.
+  c_ext_bank_earliest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_cmd_valid && sched_cmd.first_col && bank_used[sched_cmd.ext_bank] &&
+      cycle - bank_last_cycle[sched_cmd.ext_bank] == CYCLE_W'((NUM_EXT_BANKS - 1) * NB_COLS + 1));
+
+  c_wait_staging :
+  cover property (@(posedge clk) disable iff (!rst_n) head_waiting && !brd_sched.staging_ok);
+
 endmodule

@@ -303,4 +303,36 @@ module brd_term_checker
           (term_out_result.from_staging == (term_out_result.iterations != '0)))
   else $error("result fields inconsistent");
 
+  // Cover points
+  // The state before the first reset is random, so an attempt must have been
+  // started since a reset, and the sample taken at an earlier clock edge, for
+  // the reset to count as one under decoding. Plain always blocks keep the
+  // initial value of the edge count in Verilator.
+  logic attempt_seen;
+  logic decoding_q;
+  int clock_edges;
+
+  initial clock_edges = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) attempt_seen <= 1'b0;
+    else if (term_sched_start) attempt_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    clock_edges <= clock_edges + 1;
+    decoding_q  <= rst_n && attempt_seen && term_out_decode_active;
+  end
+
+  c_reset_decoding :
+  cover property (@(posedge clk) clock_edges > 0 && !rst_n && decoding_q);
+
+  c_retry_start :
+  cover property (@(posedge clk) disable iff (!rst_n) term_sched_start && $past(term_sched_stop));
+
+  c_zero_syndrome_skip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      term_out_valid && out_term_ready && !term_out_result.from_staging &&
+      !term_out_result.length_error);
+
 endmodule

@@ -208,4 +208,41 @@ module brd_vnu_checker
     )) > MSG_MAX);
   end
 
+  // Cover points
+  // A tie at the truncation boundary where keeping the lower field element
+  // keeps the higher deviation, the case of design-review row R6
+  function automatic bit boundary_tie_against_deviation(input app_word_t extrinsic);
+    int value[Q];
+    int rank[Q];
+    int hd;
+    bit found;
+    for (int x = 0; x < Q; x++) begin
+      value[x] = (int'(extrinsic[x]) > MSG_MAX) ? MSG_MAX : int'(extrinsic[x]);
+    end
+    hd = 0;
+    for (int x = 0; x < Q; x++) begin
+      rank[x] = 0;
+      for (int other = 0; other < Q; other++) begin
+        if (value[other] < value[x] || (value[other] == value[x] && other < x)) rank[x]++;
+      end
+      if (rank[x] == 0) hd = x;
+    end
+    found = 1'b0;
+    for (int kept = 0; kept < Q; kept++) begin
+      for (int dropped = 0; dropped < Q; dropped++) begin
+        if (rank[kept] < N_M && rank[dropped] >= N_M && value[kept] == value[dropped] &&
+            (kept ^ hd) > (dropped ^ hd)) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  for (genvar lane = 0; lane < P; lane++) begin : gen_cover_lane
+    c_boundary_field_order :
+    cover property (@(posedge clk) disable iff (in_reset)
+        ext_write_valid && boundary_tie_against_deviation(ext_write_data[lane].t));
+  end
+
 endmodule
