@@ -272,6 +272,10 @@ def main():
     for rule in exclusions:
         if not rule.used:
             problems.append(f"{rule.origin}: exclusion matches no coverage point")
+    for point, rule in excluded:
+        if point.count > 0:
+            problems.append(f"{rule.origin}: excluded point {point.file}:{point.line} {point.comment} "
+                            f"was hit {point.count} times")
 
     # Figures of each configuration or bench, then merged
     width = max(len(name) for name in groups)
