@@ -368,48 +368,126 @@ To see that the benches catch faults, one-line faults were drawn at random from 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL under ``rtl/`` and counts the cover statements of the bound checkers. The simulator counts no coverage, so the target builds the top-level testbench with Verilator (the same sources, checkers and DPI model), runs part of ``dv/tests/top.list`` in it and merges the counts of all runs. It fails when lines or branches fall below 90% after exclusions, when a cover statement is never hit, when a run fails and when an exclusion matches nothing. ``scripts/coverage_report.py`` does the merge and the report, and ``build/coverage/uncovered.txt`` lists every uncovered and every excluded point with its source line.
+``make coverage`` measures line and branch coverage of the RTL under ``rtl/`` and counts every cover statement of the bound checkers and every bin of the testbench's covergroups. The simulator counts no coverage, so the target builds the top-level testbench with Verilator (the same sources, checkers and DPI model) at three configurations, and the unit benches of brd_cnu and brd_vnu at the shipped size. It runs part of ``dv/tests/top.list`` and ``dv/tests/units.list`` in these builds and merges the counts of all runs. It fails when lines or branches fall below 90% after exclusions, when a cover point is never hit or an illegal bin is hit, when a run fails, when a data file cannot be read and when an exclusion matches nothing. ``scripts/coverage_report.py`` does the merge and the report, and ``build/coverage/uncovered.txt`` lists every uncovered and every excluded point with its source line.
 
-Verilator places a point on each procedural block and on each arm of an ``if``, ``case`` or ``?:``, including the implied ``else``. We count a line as covered when a point whose lines include it was hit, and a branch for every arm. Continuous assignments without a ``?:``, declarations and instances carry no point, so the figures say nothing about them. Counts are summed over the instances and parameterizations of a module. Code in a generate branch that neither configuration elaborates is not counted at all.
+Verilator places a point on each procedural block and on each arm of an ``if``, ``case`` or ``?:``, including the implied ``else``. We count a line as covered when a point whose lines include it was hit, and a branch for every arm. Continuous assignments without a ``?:``, declarations and instances carry no point, so the figures say nothing about them. Counts are summed over the instances and parameterizations of a module, and a cover statement in a generate loop is counted once over all its instances. Code in a generate branch that no configuration elaborates is not counted at all.
+
+``get_coverage()`` returns 0 in Verilator, so the report reads the count of every covergroup bin from the data files and prints each bin and cover statement with its count. Ignored bins are listed but need no hit. Verilator 5.052 writes the bins of a covergroup that has two instances from unset memory (counts near 10\ :sup:`9` after a few cycles), so the report takes a count above 10\ :sup:`8` in one run as a corrupt file, and each covergroup should have one instance.
 
 Runs
 ~~~~
 
-The coverage builds compile the generated C++ without optimization, which makes a run about three times slower but the build about four times faster. With two jobs on a busy shared machine the z32_p8 build took 290 s that way and 1,105 s optimized, and in the measured run below the builds took 143 s for z32_p8 and 206 s for z16_p16. z16_p16 is built because it elaborates the P = 16 branches of the shipped build (the direct channel map of brd_mem, for example) and the flop RAMs of brd_ram_sp, which z32_p8 does not.
+=================  ==================================================================================================
+build              runs
+=================  ==================================================================================================
+default            converge, mixed, retry, framing, reset_mid, regs
+z32_p8             converge, allzero_sat, fail_limit, zero_syndrome, mixed (two runs, one with 90% stalls), retry,
+                   corners, framing, reset_mid, reg_update, regs, random (two runs), no_converge, retry_offset,
+                   reg_decode
+z16_p16            mixed, random
+brd_cnu bench      both lines of ``tb.f`` in ``dv/tests/units.list`` (seeds 1 and 2)
+brd_vnu bench      both lines of ``tb.f`` in ``dv/tests/units.list`` (seeds 1 and 2)
+=================  ==================================================================================================
 
-=========  ====================================================================================================================
-config     runs of ``dv/tests/top.list``, each with its seed and plusargs
-=========  ====================================================================================================================
-z32_p8     converge, allzero_sat, fail_limit, zero_syndrome, mixed (two runs, one with 90% stalls), retry, corners, framing,
-           reset_mid, reg_update, regs, random (two runs), no_converge, retry_offset, reg_decode
-z16_p16    mixed, random
-=========  ====================================================================================================================
+z32_p8 elaborates the P = 8 branches, and z16_p16 the flop RAMs of brd_ram_sp, which the shipped build does not. Each run keeps the seed and plusargs of its line in the list. ``COVERAGE_CFGS``, ``COVERAGE_TESTS`` (``COVERAGE_TESTS_<cfg>`` for one configuration) and ``COVERAGE_UNIT_LISTS`` change the choice, and ``make coverage-report`` prints the report again from the counts left by the last runs. ``make test`` also runs the two unit benches in Verilator, from the same builds. ``make ci`` leaves those items out, because its coverage item builds and runs them.
 
-``COVERAGE_CFGS`` and ``COVERAGE_TESTS`` change the choice, and ``make coverage-report`` prints the report again from the counts left by the last runs.
+The builds compile the generated C++ without optimization, which makes a run about three times slower but the build about four times faster. They run two at a time (``COVERAGE_BUILD_JOBS``), each compiling on ``JOBS`` jobs. A default-size run takes 5 to 25 times the CPU time of the same test at z32_p8.
+
+The figures below come from ``make coverage JOBS=2`` on the shared eight-core machine while it carried a load average of about 19, so the wall-clock times are long. The whole target took 32 minutes (943 s for the builds and 967 s for the 29 runs) and 2,993 CPU-seconds, of which the runs took 1,591. The two unit bench builds were found up to date by Verilator in that run and took 4 s each. Their rows below come from builds run on their own with ``/usr/bin/time``, as does the default build's second row.
+
+=============================  ==========  =========  ===================================
+build                          wall clock  CPU        memory
+=============================  ==========  =========  ===================================
+default                        758 s                  817 MB in Verilator
+default, on its own            575 s       460 s      2.0 GB largest process
+z32_p8                         515 s                  477 MB in Verilator
+z16_p16                        427 s                  780 MB in Verilator
+brd_cnu bench, on its own      368 s       236 s      0.9 GB largest process
+brd_vnu bench, on its own      174 s       149 s      1.1 GB largest process
+=============================  ==========  =========  ===================================
+
+"In Verilator" is the front end's own figure. Each C++ compile job of the default build took up to about 1 GB, and its front end ran 127 CPU-seconds. Every run needs about 50 MB.
+
+=============================  ===========  =============================  ===========
+default run                    CPU          z32_p8 run                     CPU
+=============================  ===========  =============================  ===========
+converge (15,225 cycles)       77 s         converge                       14 s
+mixed (48,281 cycles)          235 s        mixed                          19 s
+retry (24,100 cycles)          122 s        retry                          19 s
+framing (31,911 cycles)        157 s        framing                        10 s
+reset_mid                      460 s        reset_mid                      21 s
+regs                           58 s         regs                           2 s
+=============================  ===========  =============================  ===========
+
+The other z32_p8 runs took 3 to 81 CPU-seconds, the z16_p16 runs 11 and 21, and the unit bench runs 4 to 8. The longest chain is the default build followed by ``reset_mid`` at the default, so on eight free cores the target cannot take much less than 11 minutes. That figure is an estimate from the CPU times above. The target was not timed on an idle machine or inside ``make ci``.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage/exclusions.txt`` holds one rule a line: a file, the lines (a range, a pattern on the first line of a point, or a function by name, optionally one arm only) and the reason. Only code that no run can reach is excluded. The 119 excluded points fall into five groups:
+``dv/coverage/exclusions.txt`` holds one rule a line: a file, the lines (a range, a pattern on the first line of a point, or a function by name, optionally one arm only) and the reason. Only code that no run can reach is excluded. The 112 excluded points fall into four groups:
 
 =====================================================  ======  ===========================================================================
 group                                                  points  why no run reaches it
 =====================================================  ======  ===========================================================================
 table builders of brd_ram_sp, brd_mem, brd_vnu,        106     constant functions that only set a localparam, so they run at elaboration
 brd_cnu, brd_sched, brd_term and brd_out
-``edge_coef`` and ``mod15`` of brd_pkg                 6       no RTL calls them, only the testbench
 ``default`` of three full case statements              3       two four-state machines on two bits, and a write decode whose enable
                                                                already requires one of the listed registers
-guarded reads of brd_out_staging and brd_ram_sp        2       the read address never passes the last word
+guarded read of the flop RAMs of brd_ram_sp           1       every user addresses words below the RAM's depth
 saturation in brd_in, partial last beat in brd_out     2       reachable only at W_M = 5, or where K is not a multiple of 16 symbols
 =====================================================  ======  ===========================================================================
 
-The last two rules depend on the configuration. They must be checked again if the coverage configurations change.
+The staging of brd_out has a guarded read of the same kind, which was excluded until the default build was measured. In the default ``mixed`` run (seed 5) its out-of-range arm was taken in one cycle, in all 16 banks, and the test passed. We have not found the cause, and the arm is now counted as any other. The report fails when an excluded point is hit.
+
+The last two rules depend on the configuration. All three coverage configurations have W_M = 6, and K = 27 Z is a multiple of 16 at Z = 16, 32 and 304, so both still hold. They must be checked again if the coverage configurations change.
+
+Cover points of the checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of brd_mem, brd_sched, brd_term and brd_vnu end with a block of cover statements for the test plan. Some of them need signals that are not on the checker's ports, and these are read by hierarchical name (``brd_sched.interlock_ok``, ``brd_top.in_out_buffer_busy``).
+
+=====================  ======================  =========================================================================
+checker                cover                   hit when
+=====================  ======================  =========================================================================
+brd_sched              c_wait_interlock        the next command waits for the layer interlock
+brd_sched              c_wait_app_bank         the next command waits for an APP sub-bank bubble
+brd_sched              c_ext_bank_earliest     an extrinsic bank is taken again as early as the rotation allows
+brd_sched              c_wait_staging          the last layer of a first iteration waits for the staging
+brd_mem                c_buffers_busy          a channel read while all three channel buffers are busy
+brd_term               c_reset_decoding        a reset while an attempt runs
+brd_term               c_retry_start           the retry attempt starts
+brd_term               c_zero_syndrome_skip    a sector is reported without an attempt (zero load syndrome)
+brd_vnu                c_boundary_field_order  a tie at the truncation boundary where the lower field element that is
+                                               kept has the higher deviation (design review row R6)
+=====================  ======================  =========================================================================
+
+The extrinsic bank hold never makes a command wait. A bank is released ``EXT_BANK_HOLD`` cycles after the last column of its group, and NUM_EXT_BANKS = 1 + ceil((EXT_BANK_HOLD - 1) / NB_COLS) banks put at least (NUM_EXT_BANKS - 1) NB_COLS + 1 >= EXT_BANK_HOLD cycles between that column and the next use, at every configuration. We therefore cover the earliest reuse, which at the default is 61 cycles against a hold of 46.
+
+In the runs above no default-size run waited on the interlock or on an APP sub-bank bubble. These two waits were seen only at z32_p8 and z16_p16, and the staging wait only in the z32_p8 run with 90% stalls. A reset under decoding was seen only in the two ``reset_mid`` runs, and the retry start in ``retry`` at the default and in ``retry``, ``retry_offset`` and both ``random`` runs at z32_p8. The earliest extrinsic bank reuse was seen at the default and at z32_p8, and every other cover point of the table at all three configurations.
 
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage JOBS=2`` on the two configurations above, which passed. The whole target took 8 minutes with two jobs on a shared eight-core machine, of which the 19 runs took 126 s. Before exclusions the totals were 86.7% of lines (1,456 of 1,679) and 91.1% of branches (571 of 627).
+The figures below are from the ``make coverage JOBS=2`` run described above, which passed. Each configuration's line gives its own runs alone.
+
+=================  ============================  ============================  ============================
+build              before exclusions             after exclusions              runs
+=================  ============================  ============================  ============================
+default            1,452 of 1,675 lines (86.7%)  1,452 of 1,452 lines (100%)   6
+                   572 of 625 branches (91.5%)   572 of 572 branches (100%)
+z32_p8             1,461 of 1,684 lines (86.8%)  1,461 of 1,461 lines (100%)   17
+                   575 of 629 branches (91.4%)   575 of 576 branches (99.8%)
+z16_p16            1,441 of 1,680 lines (85.8%)  1,441 of 1,457 lines (98.9%)  2
+                   565 of 631 branches (89.5%)   565 of 577 branches (97.9%)
+brd_cnu bench      147 of 157 lines (93.6%)      147 of 147 lines (100%)       2
+                   63 of 67 branches (94.0%)     63 of 63 branches (100%)
+brd_vnu bench      194 of 276 lines (70.3%)      194 of 194 lines (100%)       2
+                   76 of 100 branches (76.0%)    76 of 76 branches (100%)
+merged             1,472 of 1,695 lines (86.8%)  1,472 of 1,472 lines (100%)   29
+                   581 of 635 branches (91.5%)   581 of 581 branches (100%)
+=================  ============================  ============================  ============================
+
+The benches count only the files of their own unit (brd_vnu with brd_ram_sp).
 
 =========  =================  =================
 unit       lines              branches
@@ -419,12 +497,12 @@ brd_mem    182 of 182         60 of 60
 brd_vnu    191 of 191         74 of 74
 brd_cnu    147 of 147         63 of 63
 brd_sched  156 of 156         59 of 59
-brd_term   382 of 382         138 of 138
-brd_out    248 of 248         123 of 123
-shared     20 of 20           9 of 9
-total      1,436 of 1,436     568 of 568
+brd_term   406 of 406         140 of 140
+brd_out    263 of 263         134 of 134
+shared     17 of 17           9 of 9
+total      1,472 of 1,472     581 of 581
 =========  =================  =================
 
-"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 21 cover statements of the bound checkers were hit: 7 in brd_cnu, 4 in brd_in, 7 in brd_out and 3 in brd_vnu, where each is counted once over all lanes. The checkers of brd_mem, brd_sched and brd_term have none.
+"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 30 cover points were hit: the 30 cover statements of the checkers (7 in brd_cnu, 4 in brd_in, 1 in brd_mem, 7 in brd_out, 4 in brd_sched, 3 in brd_term and 4 in brd_vnu). The testbench had no covergroup in these runs.
 
-Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected. The shipped configuration (Z = 304) is not built for coverage, and the unit testbenches of brd_cnu and brd_vnu are not part of the figures. Their own cover classes are checked by the benches in ``make test``.
+Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected.

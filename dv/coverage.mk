@@ -8,7 +8,7 @@ endif
 # The shipped configuration, two small ones and the runs of the top-level
 # list at them. z32_p8 elaborates the P = 8 branches and z16_p16 the flop RAMs
 # of brd_ram_sp, which the shipped build does not. A run at the shipped size
-# takes about ten times as long as at z32_p8, so only some tests run there.
+# takes 5 to 25 times as long as at z32_p8, so only some tests run there.
 COVERAGE_CFGS ?= default z32_p8 z16_p16
 COVERAGE_TESTS ?= converge allzero_sat fail_limit zero_syndrome mixed retry corners framing reset_mid \
   reg_update regs random no_converge retry_offset reg_decode
