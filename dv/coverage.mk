@@ -11,7 +11,7 @@ endif
 # takes 5 to 25 times as long as at z32_p8, so only some tests run there.
 COVERAGE_CFGS ?= default z32_p8 z16_p16
 COVERAGE_TESTS ?= converge allzero_sat fail_limit zero_syndrome mixed retry corners framing reset_mid \
-  reg_update regs random no_converge retry_offset reg_decode
+  reg_update regs random no_converge retry_offset reg_decode counter_timing first_access outcomes
 COVERAGE_TESTS_default ?= converge mixed retry framing reset_mid regs
 coverage_tests = $(or $(COVERAGE_TESTS_$(1)),$(COVERAGE_TESTS))
 COVERAGE_PAIRS = $(foreach cfg,$(COVERAGE_CFGS),$(addprefix $(cfg)/,$(call coverage_tests,$(cfg))))
