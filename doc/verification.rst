@@ -19,7 +19,7 @@ APB master             read and write tasks with byte strobes, returning PRDATA 
 attempt monitor        records the cycle of every ``term_sched_start`` and ``term_sched_stop`` pulse on the ports of brd_term, through hierarchical references to the instance ``u_term``. These two pulses are the only internal signals the testbench looks at. ``reg_decode`` uses them to know which sector is taken up, the port monitor to tell a reset during an attempt, and the performance tests to time each sector's output from its last stop decision.
 port monitor           follows what the ports show: the beats taken of the sector being received, the sectors in the block (closed at the input, status beat not yet taken), the data beats taken of the sector being output, and every APB access. It checks each access against a shadow of the register map and samples the cover points.
 watchdog               fails the run with ``TEST FAILED: watchdog`` when the cycle count passes a budget. Every queued sector adds twice its load, its worst-case iterations at twice the edge count plus 400 cycles each, and its output, scaled for gaps and stalls.
-reference model        ``dv/model`` in fixed-point mode. The testbench loads the code table of the configuration (``dv/cfg/code_z<Z>_c<NB_COLS>.txt``) and first checks that the model's coefficients equal ``edge_coef`` of the package for every block.
+reference model        ``dv/model`` in fixed-point mode. The testbench loads the code table of the configuration (``dv/cfg/code_z<Z>_c<NB_COLS>.txt``) and first checks that the model's coefficients equal ``edge_coef`` of the testbench package for every block.
 =====================  ======================================================================
 
 Each sector record keeps the register values it is decoded with. Most tests write the registers while no sector is in flight, or at a point where the sampling rule of :doc:`interface` fixes which values each sector takes. ``reg_decode`` instead writes during attempts and lets the model decode each sector only when the block takes it up, with the values held at that moment. Either way the model decodes with the values the block sampled.
@@ -437,7 +437,7 @@ A difference is printed as a ``MISMATCH`` line with the unit, configuration, see
 
 A valid at the wrong time is printed as a ``PROTOCOL`` line and a class never reached as a ``COVER`` line. The first 20 lines are printed, and any of them ends the run with ``TEST FAILED``. A watchdog fails the run when the cycle count passes the planned end by four drain times.
 
-Both benches also build with Verilator (``--binary --timing --assert``) and give the same stimulus for a seed. The brd_cnu bench takes about four minutes to compile there at the shipped size, so ``make test`` runs the benches in the simulator only, and their line and branch coverage is not collected yet.
+Both benches also build with Verilator (``--binary --timing --assert``) and give the same stimulus for a seed. ``make test`` runs the lines of ``tb.f`` there as well, from the builds of ``make coverage``, and their line and branch counts join the coverage merge. The other file lists run in the simulator only.
 
 To see that the benches catch faults, one-line faults were drawn at random from the brd_cnu and brd_vnu sources and applied to copies of the RTL, each run at the shipped configuration with seed 1. Of 48 faults in three draws (``for`` lines left out), 41 were caught and 2 stopped the build at an elaboration check. The 5 survivors were strict compares made non-strict where the equal case cannot change the result (twice), an enable of a pipeline register widened to idle cycles (drawn twice) and the text of an elaboration message. We take these to change no behaviour, but none of them was proved equivalent.
 
