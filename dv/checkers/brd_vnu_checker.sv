@@ -63,6 +63,12 @@ module brd_vnu_checker
     return int'(list.fill) <= MSG_MAX;
   endfunction
 
+  function automatic msg_t fill_of(input v2c_t list, input msg_t offset);
+    int sum;
+    sum = int'(list.entry[N_M-1].value) + int'(offset);
+    return (sum > MSG_MAX) ? msg_t'(MSG_MAX) : msg_t'(sum);
+  endfunction
+
   function automatic bit list_has_tie(input v2c_t list);
     for (int slot = 1; slot < N_M - 1; slot++) begin
       if (list.entry[slot].value == list.entry[slot+1].value) begin
@@ -185,9 +191,10 @@ module brd_vnu_checker
         vnu_cnu_list[lane]
     ));
 
+    // The fill leaves the last stage one cycle after the offset is read
     a_list_fill :
     assert property (@(posedge clk) disable iff (in_reset)
-        vnu_cnu_valid |-> vnu_cnu_list[lane].fill >= vnu_cnu_list[lane].entry[N_M-1].value);
+        vnu_cnu_valid |-> vnu_cnu_list[lane].fill == fill_of(vnu_cnu_list[lane], $past(offset_q)));
 
     c_boundary_tie :
     cover property (@(posedge clk) disable iff (in_reset) ext_write_valid && boundary_tie(
@@ -199,7 +206,6 @@ module brd_vnu_checker
         vnu_cnu_list[lane]
     ));
 
-    // The fill leaves the last stage one cycle after the offset is read
     c_fill_saturated :
     cover property (@(posedge clk) disable iff (in_reset)
         vnu_cnu_valid && vnu_cnu_list[lane].fill == msg_t'(MSG_MAX) &&
