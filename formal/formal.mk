@@ -16,6 +16,7 @@ FORMAL_PROOFS ?= \
   vnu_rank:300 \
   vnu_key:600 \
   vnu_order:300 \
+  cnu_gen:400 \
   sched_hazard:900 \
   ingest_order:600 \
   term_order:600 \
