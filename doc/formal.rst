@@ -21,10 +21,17 @@ proof           units           what is proved                                  
 ==============  ==============  ==========================================================  ======================  =========
 vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   14 s
                                 saturation and carries fill = min(last + offset, MSG_MAX)
-vnu_rank        brd_vnu_sort    no two field elements get the same rank                     PDR, unbounded          24 s
-vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    PDR                     undecided
+vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and the        k-induction, 1 step,    36 s
+                                compares of its keys, and the compares are transitive       and PDR, unbounded
+vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          80 s
+                                the compares
+vnu_key         brd_vnu_sort    a lower key gets a lower rank, and ranks 0 to N_M - 1 are   k-induction, 1 step     134 s
+                                taken
+vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    k-induction, 2 steps    71 s
                                 their elements, and no element left out ahead of the last
                                 slot
+cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms), so none   k-induction, 3 steps    127 s
+                                is above MSG_MAX and no sum wraps
 sched_hazard    brd_sched       no APP read before the previous layer's write to that       bounded, 135 cycles     302 s
                                 symbol is retired, and an iteration ends within 120 cycles
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  PDR, unbounded          182 s
@@ -39,14 +46,45 @@ out_order       brd_out         one status beat per result, in order, after exac
 
 The times were measured on an otherwise idle 8-core machine. PDR times vary from run to run (ingest_order took between 125 and 320 seconds). Run two at a time, the set took 7.5 minutes.
 
-V2C lists
----------
+Message order and saturation
+----------------------------
 
-The wrapper drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 14 steps with two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start.
+The V2C list of every lane is proved on brd_vnu, and its order on brd_vnu_sort alone, with a free message in every cycle, which covers every message the issue pipeline can hand it. The C2V messages are proved on brd_cnu_gen with free row states, which covers both of its instances in brd_cnu (the old and the new C2V).
 
-Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
+vnu_list drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 14 steps with two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start. Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
 
-Sorting is the hard part. brd_vnu_sort ranks each element by counting the elements ahead of it, and a proof that the ranks order the list needs a counting argument that SAT-based engines find very hard. We prove, on the sort alone with a free message in every cycle, that no two elements share a rank (vnu_rank), so no list slot is claimed twice. The full order (vnu_order) is stated on the same wrapper, with ``BRD_FORMAL_SORT_ORDER`` defined, as three groups of small assertions: consecutive slots in strictly increasing (value, element) order, each slot value equal to the value of its element, and every element left out ranked after the last slot. PDR and a bounded check of a single sort with yices each ran 20 minutes without an answer, and bitwuzla, the bounded engine of ABC and its SAT sweeping gave none within five minutes. It stays in ``make formal`` and fails there as undecided. The list order is checked in simulation by the ``a_list_sorted`` and ``a_list_distinct`` assertions of the brd_vnu checker.
+The sort ranks each entry by counting the entries ahead of it and picks slot k as the entry of rank k. That the ranks order the list is a counting argument, and in one piece it defeated every engine (PDR, k-induction with yices and bitwuzla, and the bounded engines of ABC each ran out of time). We split it into four proofs on the same wrapper, ``formal/brd_formal_vnu_sort.sv``, where one define picks the step. Each step asserts its own lemmas and assumes only lemmas asserted by an earlier step, and the rank adders are a cut point wherever their lemmas stand in for them.
+
+============  ==========================================================  ===================  ===============================
+proof         asserts                                                     assumes              engine
+============  ==========================================================  ===================  ===============================
+vnu_compare   the rank stage holds the message of its list and exactly    nothing              k-induction (1 step), PDR
+              the compares of its keys, and the compares are transitive
+vnu_rank      counting facts of the rank adders for any compares (no      transitive compares  PDR
+              entry ahead gives rank 0, a strictly larger set ahead a
+              larger rank, one more entry ahead a rank one higher), and
+              that the winner of a tournament over the entries left is
+              new and comes before all of them
+vnu_key       a lower key gets a lower rank, and the tournament winners   vnu_compare,         k-induction (1 step)
+              of slots 0 to N_M - 1 have ranks 0 to N_M - 1, one task a   vnu_rank
+              slot, each slot assuming the ones below it
+vnu_order     the list in (value, element) order, each slot value the     vnu_key, message of  k-induction (2 steps)
+              value of its element in the message, and every element      the rank stage
+              left out after the last slot
+============  ==========================================================  ===================  ===============================
+
+The key of an entry is (value, field element), so equal values go to the lower element as :doc:`algorithm` requires, and on ``vnu_cnu_list`` the element of entry k is its deviation XOR the hard decision. The vnu_order cover task reaches a list whose last slot ties with an element left out.
+
+cnu_gen drives brd_cnu_gen with free row states, output columns and first-iteration flags, and its stage enables as brd_cnu drives them. The wrapper builds every term of the check-node rule of :doc:`algorithm` at W_M + 1 bits, with no saturation, and checks that each reliability of the C2V message is at most MSG_MAX, at most every one of its terms, and equal to one of them or to MSG_MAX. So every reliability is exactly min(MSG_MAX, F, pair terms), and no sum wraps. The proof has two tasks. The stage task proves by k-induction at 3 steps that the pair stage holds the saturated terms of its message, and the hard decision of each message. The output task assumes that lemma and proves the reliabilities and the zero message of the first iteration at 1 step. With W_M bits no reliability can exceed MSG_MAX by its width alone, so the range check is the weakest part and the exact minimum is what the proof adds. Its cover task reaches a saturated pair sum and a pair term below the one-deviation term.
+
+sby runs the tasks of a proof side by side, so vnu_key (five tasks) and cnu_gen (three) use more than one core for part of their run. The times in the table above are wall-clock times of ``make formal-<name>`` with one other proof running.
+
+These proofs leave some steps to simulation:
+
+* The order is proved on brd_vnu_sort. The step to ``vnu_cnu_list`` (entry k carries the element of slot k XOR that of slot 0, and slot 0 holds the zero of the normalized message) is not proved. The brd_vnu checker asserts the whole list order, with its tie rule, on ``vnu_cnu_list`` in every test.
+* The consistency of the list with its V2C message is proved on the sort only, and the checker does not assert it, because the message is internal to brd_vnu_issue.
+* cnu_gen proves the generator for any row state and column. That the stored state of the right group feeds it is asserted by the brd_cnu checker, and the row accumulator (the min1 and min2 update) is not proved.
+* Everything is proved at the formal configuration only (16 entries, N_M = 4, W_M = 6).
 
 Layer hazards
 -------------
@@ -97,15 +135,20 @@ Assumptions and cut points
 proof          assumptions
 =============  ==========================================================================================
 vnu_list       old C2V with the APP words, layer below 3, commands only after a start, offset only when drained
+vnu_compare    none (free message in every cycle)
+vnu_rank       compares transitive (vnu_compare)
+vnu_key        lemmas of vnu_compare and vnu_rank, rank adders cut, each slot task the slots below it
+vnu_order      lemmas of vnu_key, message of the rank stage (vnu_compare), rank adders cut
+cnu_gen        stage enables as brd_cnu drives them, the output task the pair stage lemma
 sched_hazard   start only between attempts, one continue or stop after each iteration end, buffer below 3
 ingest_order   an offered input beat is held until taken, releases in load order and one at a time
 term_order     reports in buffer turn, only to a buffer whose last result was taken, and the decoder model
 out_order      an offered result is held until taken
 =============  ==========================================================================================
 
-Every proof starts from reset and sees no later reset, so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
+Every proof starts from reset and sees no later reset, so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 
 Simulation counterparts
 -----------------------
 
-The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration: the list head, order, distinct deviations, range and a fill at or above the last value in the brd_vnu checker, the layer hazard and the sub-bank rule in the brd_sched checker, result order and the result handshake in the brd_term checker, and the status order, data beat count and release in the brd_out checker. The exact fill rule, the iteration, decision and output bounds, and the tags and length errors of the input framing are not asserted in the checkers.
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration: the list head, order with its tie rule, distinct deviations, range and exact fill rule in the brd_vnu checker, the C2V range and the new C2V against the check-node rule in the brd_cnu checker, the layer hazard and the sub-bank rule in the brd_sched checker, result order and the result handshake in the brd_term checker, and the status order, data beat count and release in the brd_out checker. The consistency of a list with its V2C message, which the checker cannot see, the iteration, decision and output bounds, and the tags and length errors of the input framing are not asserted in the checkers.
