@@ -29,6 +29,7 @@ module brd_cnu_checker
   localparam int FINISH_DELAY = 2;
   localparam int SCHED_DEPTH = LAT_ISSUE_DATA;
   localparam int LIST_DEPTH = LAT_CNU_LAST_TO_NEW;
+  localparam int NEW_RULE_DEPTH = 3;
   localparam col_t LAST_COLUMN = col_t'(NB_COLS - 1);
 
   typedef struct packed {
@@ -130,6 +131,51 @@ module brd_cnu_checker
       end
     end
     return cases;
+  endfunction
+
+  // C2V message of one output column by the check-node rule, with every sum
+  // formed at W_M + 1 bits and saturated once
+  function automatic c2v_t c2v_rule(input row_state_t state, input col_t column);
+    c2v_t message;
+    int first[NUM_DEV+1];
+    col_t first_col[NUM_DEV+1];
+    logic second_ok[NUM_DEV+1];
+    gf_t [(1 << COL_W)-1:0] column_hd;
+    for (int e = 1; e <= NUM_DEV; e++) begin
+      if (state.idx1[e] != column) begin
+        first[e] = int'(state.min1[e]);
+        first_col[e] = state.idx1[e];
+        second_ok[e] = state.idx2[e] != column;
+      end else begin
+        first[e] = int'(state.min2[e]);
+        first_col[e] = state.idx2[e];
+        second_ok[e] = 1'b0;
+      end
+    end
+    for (int eta = 1; eta <= NUM_DEV; eta++) begin
+      int best;
+      best = (first[eta] < MSG_MAX) ? first[eta] : MSG_MAX;
+      for (int low = 1; low < Q; low++) begin
+        int high;
+        high = low ^ eta;
+        if (low < high) begin
+          if (first_col[low] != first_col[high]) begin
+            if (first[low] + first[high] < best) best = first[low] + first[high];
+          end else begin
+            if (second_ok[low] && int'(state.min2[low]) + first[high] < best) begin
+              best = int'(state.min2[low]) + first[high];
+            end
+            if (second_ok[high] && first[low] + int'(state.min2[high]) < best) begin
+              best = first[low] + int'(state.min2[high]);
+            end
+          end
+        end
+      end
+      message.rel[eta] = msg_t'(best);
+    end
+    column_hd = $bits(column_hd)'(state.col_hd);
+    message.hd = state.beta ^ column_hd[column];
+    return message;
   endfunction
 
   // The assertions are disabled through their own net, because Verilator
@@ -318,6 +364,24 @@ module brd_cnu_checker
 
   a_new_range :
   assert property (@(posedge clk) disable iff (checks_off) cnu_vnu_new_valid |-> new_in_range);
+
+  // New C2V against the rule, three cycles after its column is in the phase
+  c2v_t [P-1:0] rule_message;
+  c2v_t [NEW_RULE_DEPTH:1][P-1:0] rule_d;
+
+  always_comb begin
+    for (int lane = 0; lane < P; lane++) begin
+      rule_message[lane] = c2v_rule(cnu_mem_state[lane], phase_column);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rule_d <= {rule_d[NEW_RULE_DEPTH-1:1], rule_message};
+  end
+
+  a_new_rule :
+  assert property (@(posedge clk) disable iff (checks_off)
+    cnu_vnu_new_valid |-> cnu_vnu_new == rule_d[NEW_RULE_DEPTH]);
 
   // Pair rule cases seen by the new C2V generator
   pair_cases_t new_cases;
