@@ -19,18 +19,18 @@ Each proof has a wall-clock limit in ``formal/formal.mk``. A proof still running
 ==============  ==============  ==========================================================  ======================  =========
 proof           units           what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   14 s
+vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   15 s
                                 saturation and carries fill = min(last + offset, MSG_MAX)
-vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and the        k-induction, 1 step,    36 s
+vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and the        k-induction, 1 step,    23 s
                                 compares of its keys, and the compares are transitive       and PDR, unbounded
-vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          80 s
+vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          60 s
                                 the compares
-vnu_key         brd_vnu_sort    a lower key gets a lower rank, and ranks 0 to N_M - 1 are   k-induction, 1 step     134 s
+vnu_key         brd_vnu_sort    a lower key gets a lower rank, and ranks 0 to N_M - 1 are   k-induction, 1 step     115 s
                                 taken
-vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    k-induction, 2 steps    71 s
+vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    k-induction, 2 steps    32 s
                                 their elements, and no element left out ahead of the last
                                 slot
-cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms), so none   k-induction, 3 steps    127 s
+cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms), so none   k-induction, 3 steps    107 s
                                 is above MSG_MAX and no sum wraps
 sched_hazard    brd_sched       no APP read before the previous layer's write to that       bounded, 135 cycles     302 s
                                 symbol is retired, and an iteration ends within 120 cycles
