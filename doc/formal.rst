@@ -30,6 +30,8 @@ sched_hazard    brd_sched       no APP read before the previous layer's write to
                                 and no read and write in one APP sub-bank
 sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     411 s
                                 within 134 cycles, not counting staging-busy cycles         from the pulse
+sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   6 s
+                (two copies)    whose extrinsic banks are turned by a constant run alike    unbounded
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  PDR, unbounded          182 s
                                 length errors, in buffer turn, each to a free buffer
 term_order      brd_term        one result per reported sector, in order, held until        k-induction, 20 steps   132 s
@@ -81,7 +83,7 @@ Every iteration ends within
 
 cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
 
-sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. Two steps of the proof are argued, not proved. A longer hold cannot change the result: after DRAIN cycles of holding the delay line is empty and the state no longer changes, so a longer hold behaves as a hold of DRAIN cycles. The start state has sequence number 0 and extrinsic bank 0: the unit only compares sequence numbers with each other, so adding a constant to all of them gives the same run, and between iterations every bank is free, so the bank rotation looks the same from any bank. Left free, these two values made the check several times slower.
+sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles.
 
 The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
 
@@ -132,6 +134,7 @@ sched_hazard   brd_term: a start only while no attempt runs (before the first st
                datapath: the retire pointer shows each write one cycle later with the command's sequence number, layer and group
                datapath: an APP read reaches the RAM LAT_CMD_TO_RAM cycles after its command and sees every write of an earlier cycle
 sched_bound    the rules of sched_hazard, and a start state that its lemmas allow
+sched_shift    none, any start state and any inputs
 ingest_order   an offered input beat is held until taken, releases in load order and one at a time
 term_order     reports in buffer turn, only to a buffer whose last result was taken, and the decoder model
 out_order      an offered result is held until taken

@@ -16,6 +16,7 @@ FORMAL_PROOFS ?= \
   vnu_order:120 \
   sched_hazard:600 \
   sched_bound:900 \
+  sched_shift:120 \
   ingest_order:600 \
   term_order:600 \
   out_order:300
