@@ -25,12 +25,12 @@ vnu_rank        brd_vnu_sort    no two field elements get the same rank         
 vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    PDR                     undecided
                                 their elements, and no element left out ahead of the last
                                 slot
-sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   135 s
+sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   94 s
                                 symbol is retired, in every iteration, attempt and sector,  unbounded
                                 and no read and write in one APP sub-bank
-sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     411 s
+sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     278 s
                                 within 134 cycles, not counting staging-busy cycles         from the pulse
-sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   6 s
+sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   7 s
                 (two copies)    whose extrinsic banks are turned by a constant run alike    unbounded
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  PDR, unbounded          182 s
                                 length errors, in buffer turn, each to a free buffer

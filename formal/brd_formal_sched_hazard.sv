@@ -571,10 +571,9 @@ module brd_formal_sched_hazard
 
   // Every iteration starts at a start or continue pulse in a state that the
   // lemmas of the hazard proof allow. The sequence number and the next
-  // extrinsic bank are fixed there, because the unit only compares sequence
-  // numbers with each other and every bank is free between iterations, so
-  // their values do not change its timing, and left free they make the
-  // search far slower.
+  // extrinsic bank are fixed there, because left free they make the search
+  // far slower. The shift proof shows that their values do not change the
+  // timing of the unit.
   always_comb begin
     if (first) begin
       m_iteration_start :
