@@ -32,11 +32,13 @@ vnu_order       brd_vnu_sort    list slots in (value, element) order, with the v
                                 slot
 cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms), so none   k-induction, 3 steps    107 s
                                 is above MSG_MAX and no sum wraps
-sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   135 s
+sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   94 s
                                 symbol is retired, in every iteration, attempt and sector,  unbounded
                                 and no read and write in one APP sub-bank
-sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     411 s
+sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     278 s
                                 within 134 cycles, not counting staging-busy cycles         from the pulse
+sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   7 s
+                (two copies)    whose extrinsic banks are turned by a constant run alike    unbounded
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  k-induction, 4 steps    7 s
                                 length errors, in buffer turn, each to a free buffer
 term_order      brd_term        one result per reported sector, in order, held until        k-induction, 14 steps   111 s
@@ -124,7 +126,7 @@ Every iteration ends within
 
 cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
 
-sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. Two steps of the proof are argued, not proved. A longer hold cannot change the result: after DRAIN cycles of holding the delay line is empty and the state no longer changes, so a longer hold behaves as a hold of DRAIN cycles. The start state has sequence number 0 and extrinsic bank 0: the unit only compares sequence numbers with each other, so adding a constant to all of them gives the same run, and between iterations every bank is free, so the bank rotation looks the same from any bank. Left free, these two values made the check several times slower.
+sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles.
 
 The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
 
@@ -222,7 +224,7 @@ The retire side rules, as the hazard and bound proofs state them, are: column j 
 
 The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the lemmas of vnu_compare and vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.
 
-Every proof starts from reset and sees no later reset, so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
+Every proof but sched_bound and sched_shift starts from reset and sees no later reset (those two start from any state their assumptions allow), so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 
 Simulation counterparts
 -----------------------

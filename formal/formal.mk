@@ -19,6 +19,7 @@ FORMAL_PROOFS ?= \
   cnu_gen:400 \
   sched_hazard:600 \
   sched_bound:900 \
+  sched_shift:120 \
   ingest_order:300 \
   term_order:600 \
   term_bounds:300 \
