@@ -15,19 +15,21 @@ R2     Same window: the wrapped lanes need word 0 of the column,   data         
                                                                                                                                    s) mod Z.
 R3     Column 5 holds min1 of deviations 1 and 2, column 9 holds   wrong result    min2 columns are stored too (454 bits a row),   Case R3 of the brd_cnu unit testbench and of the C
        both min2. For output column 9 the pair rule added min2                     and the pair rule uses first and second         model self-tests, and every decoded sector of the
-       values from column 9 itself.                                                choices that never come from the output's own   top-level tests.
-                                                                                   column.
+       values from column 9 itself.                                                choices that never come from the output's own   top-level tests, and the cnu_gen proof of
+                                                                                   column.                                         :doc:`formal`.
 R4     With R even, the issue read and the retire write hit the    data            R is odd and at most 61 (57 at the default),    brd_mem checker assertion that no sub-bank sees a
        same APP sub-bank on most cycles.                           corruption      checked at elaboration in brd_top. brd_sched    read and a write in one cycle, on in every test,
                                                                                    checks the retire's sub-bank after every issue  and ``perf_fixed`` at 1,789 cycles per iteration.
                                                                                    gap.                                            No test looks for a retire stall directly.
+                                                                                                                                   The unbounded sched_hazard proof of :doc:`formal`.
 R5     A decision change updated all three checks of a symbol      wrong result    Each check gets its own coefficient, and the    Unsatisfied counts of failed sectors in
        with one coefficient, and a retry started from the first                    working array is reloaded at every attempt.     ``fail_limit``, ``no_converge`` and
        attempt's syndrome.                                                                                                         ``reg_decode``, and retries that converge in
                                                                                                                                    ``retry`` and ``retry_offset``.
 R6     Two deltas tie at the truncation boundary and were broken   requirement     Ties go to the lower field element z XOR eta.   ``corners`` (tie sector), tie sectors of
        by deviation index, but the requirement says field index.   miss                                                            ``random``, the boundary case of the brd_vnu unit
-                                                                                                                                   testbench and the C model self-test.
+                                                                                                                                   testbench, the C model self-test, and the
+                                                                                                                                   vnu_order proof of :doc:`formal`.
 R7     A write to OFFSET in iteration 4 changed the fill value     wrong result    brd_term samples the registers when it takes a  ``reg_decode``, ``reg_update`` and
        mid-sector, and the retry never reached brd_vnu with its                    sector up and sends each attempt's offset with  ``retry_offset``.
        own offset.                                                                 the attempt start.
@@ -35,8 +37,9 @@ R8     A sector without tlast closed at 4,560 beats, then the      requirement  
        next sector was dropped while waiting for a tlast.          miss            starts the next sector. No beat is dropped.     framing errors in ``random``.
 R9     Z = P = 8: the retire pointer still showed layer 2 of the   data            The retire pointer carries a layer sequence     The brd_sched checker shadow-table assertion in
        previous iteration, which looked like "layer 0 finished",   corruption      number across iterations and attempts.          every test, ``mixed`` and ``random`` at z16_p16,
-       and layer 1 read stale APP.                                                                                                 z8_p8 and z4_p2_c4, and the formal hazard proof of
-                                                                                                                                   :doc:`formal`.
+       and layer 1 read stale APP.                                                                                                 z8_p8 and z4_p2_c4, and the unbounded sched_hazard
+                                                                                                                                   proof of :doc:`formal` over every iteration,
+                                                                                                                                   attempt and sector.
 R10    Z = 8 gives K = 216, 13.5 beats. The top half of the last   wrong result    ceil(K/16) beats, zero above K, and the         z8_p8 (``framing``, ``allzero_sat``, ``mixed``,
        beat was never written and counted parity symbols as                        changed count covers the K information symbols  ``random``), z8_p4 and z4_p2_c4.
        changed.                                                                    only.
@@ -46,9 +49,9 @@ R11    With buffers held through output, a two and four iteration  target miss  
 R12    At P = 8 each output beat needed two words from each of     port conflict   The channel buffer has 16 banks by symbol       ``zero_syndrome``, ``mixed`` and ``random`` at
        the 8 channel banks.                                                        index mod 16 at every P.                        z32_p8, and ``mixed`` and ``random`` at z32_p4 and
                                                                                                                                    z8_p4.
-R13    One 9-bit add plus three compare-select levels takes about  timing          A stage holds one add and one compare-select,   ``make synth`` at the default size (see
-       2.3 ns at the slow corner against 2.083 ns.                                 or three compare-selects. R stays at or below   :doc:`synthesis` for the figures and the paths
-                                                                                   61.                                             that still miss).
+R13    One 9-bit add plus three compare-select levels takes about  timing          A stage holds one add and one compare-select,   ``make synth`` at the default size, which meets
+       2.3 ns at the slow corner against 2.083 ns.                                 or three compare-selects. R stays at or below   480 MHz before repair (see :doc:`synthesis`).
+                                                                                   61.
 R14    A 285 x 128-bit APP sub-bank plus a stored hard decision    area            The APP word has no stored hard decision and    ``make synth`` macro count (two fakeram7_256x256
        fitted no macro well.                                                       is 128 bits.                                    per APP sub-bank, 64 in all).
 R15    Sectors alternating four and two iterations (three on       target miss     A third channel buffer, with its own load       ``perf_alternating``: 200 sectors in ``make perf``

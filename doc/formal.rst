@@ -219,7 +219,43 @@ Assumptions and cut points
 
 Each proof constrains the inputs of its units only by the rules below. A rule at a unit boundary is proved as an assertion on the unit that drives it, so the proofs compose. The rules of the input stream are those of :doc:`interface`, which the environment must keep.
 
-=====================  ========================  ==============================================  ===========================================
+=====================  ========================  ==============================================  ==================================================
+boundary               assumed by                rule                                            proved by
+=====================  ========================  ==============================================  ==================================================
+input to brd_in        ingest_order              an offered input beat is held until taken       the environment, by :doc:`interface`
+brd_in to brd_term     term_order, term_bounds   sector reports in buffer turn 0, 1, 2           ingest_order ``a_report_buffer_turn``
+brd_in to brd_term     term_order, term_bounds   a report only to a buffer whose last result     ingest_order ``a_report_buffer_free`` (only to a
+                                                 was taken                                       released buffer), with out_order
+                                                                                                 ``a_release_after_status`` (a release only after
+                                                                                                 the status beat of a taken result of that buffer)
+brd_term to brd_sched  sched_hazard,             a start only between attempts, on a buffer      term_bounds ``a_start_idle`` and
+                       sched_contract            below 3                                         ``a_buffer_range``
+brd_term to brd_sched  sched_hazard,             one continue or stop, never both, only after    term_bounds ``a_decision``
+                       sched_contract            an iteration end and before the next decision
+brd_sched to brd_term  term_order, term_bounds   a done pulse only in an open iteration, once,   sched_contract ``a_done_in_iteration``
+                       (decoder model)           and not before the staging was seen free in a
+                                                 first iteration
+brd_sched to brd_term  term_order, term_bounds   a done pulse no earlier than 4 cycles after     sched_contract ``a_done_quiet``
+                       (decoder model)           the last beat, and never with a beat
+brd_sched to brd_term  term_order, term_bounds   hard-decision beats only in an open iteration,  sched_contract ``a_beat_in_iteration``
+                       (decoder model)           of layers 0 to 2
+brd_sched to brd_term  term_order, term_bounds   no layer-2 beat in a first iteration before     sched_contract ``a_beat_staging``
+                       (decoder model)           the staging was seen free
+brd_term to brd_out    out_order                 an offered result is held until taken           term_order ``a_result_held``
+brd_term to brd_out    out_order                 no hard-decision beat while a result is         term_bounds ``a_result_quiet``, with the decoder
+                                                 offered                                         model's beats proved by sched_contract
+brd_out to brd_in      ingest_order              releases only of reported buffers, in report    out_order ``a_release_after_status`` and
+                                                 order                                           ``a_take_one_at_a_time``, with term_order
+                                                                                                 ``a_result_buffer`` and ``a_result_has_sector``
+brd_out to brd_in      ingest_order              never two releases in consecutive cycles        out_order ``a_release_apart``
+datapath               sched_hazard,             the retire side follows the latencies of        not proved, see below
+                       sched_contract            :doc:`units`
+=====================  ========================  ==============================================  ==================================================
+
+The inputs that no rule constrains are free: tags, length errors, registers, result ready in the brd_term proofs, output ready, the staging flag, channel and APB inputs. The syndrome counts of brd_term and the data beat of brd_out are cut points. vnu_list assumes of its own neighbours that the old C2V comes with the APP words, that a command addresses a layer below 3 and comes only after a start, and that the offset changes only when the datapath is drained. These are not yet proved on brd_mem, brd_cnu and brd_sched.
+
+The retire side of sched_hazard and sched_contract (``formal/brd_formal_retire_model.sv``) stands in for brd_mem, brd_vnu and brd_cnu between a command and its retire, APP write and retire pointer. It follows the fixed latencies of :doc:`units`, which the brd_vnu, brd_cnu and brd_mem checkers assert in every simulation, but no proof shows that those units keep them. That is the one boundary of the order and latency proofs that is left to simulation.
+
 The retire side rules, as the hazard and bound proofs state them, are: column j of a group is written LAT_LAST_TO_WRITE + j cycles after the group's last column is on ``sched_cmd``; the retire pointer shows each write one cycle later with the command's sequence number, layer and group; and an APP read reaches the RAM LAT_CMD_TO_RAM cycles after its command and sees every write of an earlier cycle. sched_bound starts from any state that the lemmas of sched_hazard allow, under the same rules. sched_hazard leaves the staging flag free in every cycle, so it assumes nothing of brd_out.
 
 The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the lemmas of vnu_compare and vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.

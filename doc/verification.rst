@@ -509,7 +509,7 @@ table builders of brd_ram_sp, brd_mem, brd_vnu,        106     constant function
 brd_cnu, brd_sched, brd_term and brd_out
 ``default`` of three full case statements              3       two four-state machines on two bits, and a write decode whose enable
                                                                already requires one of the listed registers
-guarded read of the flop RAMs of brd_ram_sp           1       every user addresses words below the RAM's depth
+guarded read of the flop RAMs of brd_ram_sp            1       every user addresses words below the RAM's depth
 saturation in brd_in, partial last beat in brd_out     2       reachable only at W_M = 5, or where K is not a multiple of 16 symbols
 =====================================================  ======  ===========================================================================
 
