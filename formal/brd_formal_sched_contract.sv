@@ -16,8 +16,6 @@ module brd_formal_sched_contract
   issue_cmd_t sched_cmd;
   logic retire_valid;
   issue_cmd_t retire_ctx;
-  logic write_valid;
-  issue_cmd_t write_ctx;
   logic phase_overlap;
 
   // The retire of the retire side is the hard-decision beat of brd_term
@@ -34,8 +32,6 @@ module brd_formal_sched_contract
       .sched_cmd             (sched_cmd),
       .retire_valid          (retire_valid),
       .retire_ctx            (retire_ctx),
-      .write_valid           (write_valid),
-      .write_ctx             (write_ctx),
       .phase_overlap         (phase_overlap)
   );
 

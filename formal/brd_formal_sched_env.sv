@@ -15,8 +15,6 @@ module brd_formal_sched_env
     output issue_cmd_t sched_cmd,
     output logic       retire_valid,
     output issue_cmd_t retire_ctx,
-    output logic       write_valid,
-    output issue_cmd_t write_ctx,
     output logic       phase_overlap
 );
 
@@ -50,19 +48,45 @@ module brd_formal_sched_env
       .sched_cmd              (sched_cmd)
   );
 
+  localparam int LENGTH = LAT_LAST_TO_WRITE + NB_COLS;
+  localparam int RETIRE_AT = LAT_LAST_TO_RETIRE;
+
+  logic [LENGTH:0] line_valid;
+  issue_cmd_t [LENGTH:0] line_cmd;
+  logic write_valid;
+  issue_cmd_t write_ctx;
+
   brd_formal_retire_model u_retire (
       .clk            (clk),
       .rst_n          (rst_n),
       .sched_cmd_valid(sched_cmd_valid),
       .sched_cmd      (sched_cmd),
-      .retire_valid   (retire_valid),
-      .retire_ctx     (retire_ctx),
+      .line_valid     (line_valid),
+      .line_cmd       (line_cmd),
       .write_valid    (write_valid),
       .write_ctx      (write_ctx),
       .pointer_valid  (pointer_valid),
-      .pointer_ctx    (pointer_ctx),
-      .phase_overlap  (phase_overlap)
+      .pointer_ctx    (pointer_ctx)
   );
+
+  // Output phase. Column j of a group retires RETIRE_AT + j cycles after its
+  // last column, LAT_MEM_WRITE cycles ahead of its APP write. A phase overlaps
+  // when a group starts its phase while the group before is still in its own.
+  always_comb begin
+    retire_valid = 1'b0;
+    retire_ctx = '0;
+    phase_overlap = 1'b0;
+    for (int column = 0; column < NB_COLS; column++) begin
+      if (line_valid[RETIRE_AT+column]) begin
+        retire_valid = 1'b1;
+        retire_ctx = line_cmd[RETIRE_AT+column];
+        retire_ctx.column = col_t'(column);
+        retire_ctx.first_col = column == 0;
+        retire_ctx.last_col = column == NB_COLS - 1;
+        if (column != 0 && line_valid[RETIRE_AT]) phase_overlap = 1'b1;
+      end
+    end
+  end
 
   // Termination handshake, proved on brd_term by term_order
   logic start_ok;
