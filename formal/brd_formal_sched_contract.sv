@@ -10,13 +10,17 @@ module brd_formal_sched_contract
     input logic out_sched_staging_free
 );
 
+  localparam int LAST_BEAT_TO_DONE = LAT_MEM_WRITE + 2;
+
   logic rst_n;
   logic sched_term_iter_done;
-  logic sched_cmd_valid;
-  issue_cmd_t sched_cmd;
   logic retire_valid;
   issue_cmd_t retire_ctx;
   logic phase_overlap;
+  logic unit_iteration;
+  logic unit_first_iteration;
+  logic unit_before_staging;
+  logic [LAST_BEAT_TO_DONE-1:1] beat_before;
 
   // The retire of the retire side is the hard-decision beat of brd_term
   brd_formal_sched_env u_env (
@@ -28,11 +32,13 @@ module brd_formal_sched_contract
       .out_sched_staging_free(out_sched_staging_free),
       .rst_n                 (rst_n),
       .sched_term_iter_done  (sched_term_iter_done),
-      .sched_cmd_valid       (sched_cmd_valid),
-      .sched_cmd             (sched_cmd),
       .retire_valid          (retire_valid),
       .retire_ctx            (retire_ctx),
-      .phase_overlap         (phase_overlap)
+      .phase_overlap         (phase_overlap),
+      .unit_iteration        (unit_iteration),
+      .unit_first_iteration  (unit_first_iteration),
+      .unit_before_staging   (unit_before_staging),
+      .beat_before           (beat_before)
   );
 
   // Iteration as the decoder model of term_order runs it: from a start or
@@ -63,7 +69,6 @@ module brd_formal_sched_contract
   end
 
   // Cycles since the last hard-decision beat, saturating
-  localparam int LAST_BEAT_TO_DONE = LAT_MEM_WRITE + 2;
   localparam int QUIET_W = $clog2(LAST_BEAT_TO_DONE + 1);
 
   typedef logic [QUIET_W-1:0] quiet_t;
@@ -106,6 +111,28 @@ module brd_formal_sched_contract
   // The model itself: output phases never meet
   a_model_phases :
   assert property (@(posedge clk) !rst_n || !phase_overlap);
+
+  // Induction lemmas. The iteration is the one brd_sched runs, the staging
+  // is still awaited only before anything of layer 2 was issued, and the
+  // beats of the last cycles are still on the retire line.
+  quiet_t quiet_expected;
+
+  always_comb begin
+    quiet_expected = quiet_t'(LAST_BEAT_TO_DONE);
+    for (int back = LAST_BEAT_TO_DONE - 1; back >= 1; back--) begin
+      if (beat_before[back]) quiet_expected = quiet_t'(back);
+    end
+  end
+
+  a_lemma_iteration :
+  assert property (@(posedge clk)
+      !rst_n || (iteration_open == unit_iteration && first_iteration == unit_first_iteration));
+
+  a_lemma_staging :
+  assert property (@(posedge clk) !rst_n || !staging_wait || unit_before_staging);
+
+  a_lemma_quiet :
+  assert property (@(posedge clk) !rst_n || quiet == quiet_expected);
 
   // The cover task drives one attempt from the first cycle out of reset, which
   // leaves the solver a single trace to unroll to the end of the iteration

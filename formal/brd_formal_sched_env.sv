@@ -1,5 +1,5 @@
-// brd_sched with the contract-timed retire side and a brd_term that keeps
-// its handshake, reset in the first cycle only
+// brd_sched with the delay-line retire side and a brd_term that keeps its
+// handshake, as the hazard proof runs them
 module brd_formal_sched_env
   import brd_pkg::*;
 (
@@ -11,63 +11,41 @@ module brd_formal_sched_env
     input  logic       out_sched_staging_free,
     output logic       rst_n,
     output logic       sched_term_iter_done,
-    output logic       sched_cmd_valid,
-    output issue_cmd_t sched_cmd,
     output logic       retire_valid,
     output issue_cmd_t retire_ctx,
-    output logic       phase_overlap
+    output logic       phase_overlap,
+    output logic       unit_iteration,
+    output logic       unit_first_iteration,
+    output logic       unit_before_staging,
+    output logic [LAT_MEM_WRITE+1:1] beat_before
 );
 
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  assign rst_n = started;
-
-  // Unit under proof
-  logic pointer_valid;
-  issue_cmd_t pointer_ctx;
-
-  brd_sched u_sched (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .term_sched_start       (term_sched_start),
-      .term_sched_buffer      (term_sched_buffer),
-      .term_sched_continue    (term_sched_continue),
-      .term_sched_stop        (term_sched_stop),
-      .sched_term_iter_done   (sched_term_iter_done),
-      .mem_sched_retire_valid (pointer_valid),
-      .mem_sched_retire_seq   (pointer_ctx.seq),
-      .mem_sched_retire_layer (pointer_ctx.layer),
-      .mem_sched_retire_group (pointer_ctx.group),
-      .mem_sched_retire_column(pointer_ctx.column),
-      .out_sched_staging_free (out_sched_staging_free),
-      .sched_cmd_valid        (sched_cmd_valid),
-      .sched_cmd              (sched_cmd)
-  );
-
+  localparam int LAST_LAYER = NB_ROWS - 1;
   localparam int LENGTH = LAT_LAST_TO_WRITE + NB_COLS;
   localparam int RETIRE_AT = LAT_LAST_TO_RETIRE;
 
+  // The hazard wrapper holds the unit, the retire model and the handshake
+  // rules of brd_term, and asserts the lemmas that the induction rests on
+  brd_formal_sched_hazard u_hazard (
+      .clk                   (clk),
+      .term_sched_start      (term_sched_start),
+      .term_sched_buffer     (term_sched_buffer),
+      .term_sched_continue   (term_sched_continue),
+      .term_sched_stop       (term_sched_stop),
+      .out_sched_staging_free(out_sched_staging_free)
+  );
+
+  logic sched_cmd_valid;
+  issue_cmd_t sched_cmd;
   logic [LENGTH:0] line_valid;
   issue_cmd_t [LENGTH:0] line_cmd;
-  logic write_valid;
-  issue_cmd_t write_ctx;
 
-  brd_formal_retire_model u_retire (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .sched_cmd_valid(sched_cmd_valid),
-      .sched_cmd      (sched_cmd),
-      .line_valid     (line_valid),
-      .line_cmd       (line_cmd),
-      .write_valid    (write_valid),
-      .write_ctx      (write_ctx),
-      .pointer_valid  (pointer_valid),
-      .pointer_ctx    (pointer_ctx)
-  );
+  assign rst_n = u_hazard.rst_n;
+  assign sched_term_iter_done = u_hazard.sched_term_iter_done;
+  assign sched_cmd_valid = u_hazard.sched_cmd_valid;
+  assign sched_cmd = u_hazard.sched_cmd;
+  assign line_valid = u_hazard.line_valid;
+  assign line_cmd = u_hazard.line_cmd;
 
   // Output phase. Column j of a group retires RETIRE_AT + j cycles after its
   // last column, LAT_MEM_WRITE cycles ahead of its APP write. A phase overlaps
@@ -88,26 +66,35 @@ module brd_formal_sched_env
     end
   end
 
-  // Termination handshake, proved on brd_term by term_order
-  logic start_ok;
-  logic decision_ok;
+  // Unit state for the lemmas of the contract: the iteration as brd_sched
+  // runs it, and whether nothing of layer 2 has been issued in it yet
+  logic head_before_layer2;
+  logic layer2_issued;
 
-  brd_formal_term_handshake u_handshake (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .term_sched_start    (term_sched_start),
-      .term_sched_buffer   (term_sched_buffer),
-      .term_sched_continue (term_sched_continue),
-      .term_sched_stop     (term_sched_stop),
-      .sched_term_iter_done(sched_term_iter_done),
-      .start_ok            (start_ok),
-      .decision_ok         (decision_ok)
-  );
+  assign unit_iteration = u_hazard.state_run || u_hazard.state_drain ||
+      (u_hazard.state_decide && sched_term_iter_done);
+  assign unit_first_iteration = u_hazard.u_sched.attempt_first_iter;
 
-  m_start_idle :
-  assume property (@(posedge clk) start_ok);
+  assign head_before_layer2 = !u_hazard.u_sched.head_valid_s2 ||
+      (int'(u_hazard.u_sched.head_layer_s2) != LAST_LAYER ||
+       (u_hazard.u_sched.head_group_s2 == '0 && u_hazard.u_sched.head_column_s2 == '0));
 
-  m_decision :
-  assume property (@(posedge clk) decision_ok);
+  always_comb begin
+    layer2_issued = sched_cmd_valid && int'(sched_cmd.layer) == LAST_LAYER;
+    for (int position = 0; position <= LENGTH; position++) begin
+      if (line_valid[position] && int'(line_cmd[position].layer) == LAST_LAYER) begin
+        layer2_issued = 1'b1;
+      end
+    end
+  end
+
+  assign unit_before_staging = u_hazard.state_run && head_before_layer2 && !layer2_issued;
+
+  // Beats k cycles back are still on the line
+  always_comb begin
+    for (int back = 1; back <= LAT_MEM_WRITE + 1; back++) begin
+      beat_before[back] = |line_valid[RETIRE_AT+back+:NB_COLS];
+    end
+  end
 
 endmodule
