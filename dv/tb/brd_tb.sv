@@ -417,7 +417,8 @@ module brd_tb;
   // proofs, plus its load and unload stretched by the input idles and output
   // stalls of the test and room for the gaps between test phases. A sector
   // holds brd_term for at most (L + R) * (I + S) + G + W + 3 cycles.
-  localparam int ITERATION_BOUND = NB_ROWS * (GROUPS * NB_COLS + ROUND_TRIP + 1);
+  localparam int ITERATION_DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2;
+  localparam int ITERATION_BOUND = NB_ROWS * (GROUPS * (NB_COLS + 1) + 1 + ITERATION_DRAIN) - 1;
   localparam int SETTLE_BOUND = 12;
   localparam int TAKE_TO_STAGING = BEATS_OUT + 1;
   localparam int OFFER_TO_TAKE = BEATS_OUT + 8;
