@@ -41,8 +41,9 @@ out_order       brd_out         one status beat per result, in order, after exac
                                 data beats, the buffer released next and one at a time,
                                 the status within 16 cycles of the stop when the output
                                 is not held
-sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     bounded, 135 cycles     593 s
-                                done pulse, hard-decision beats and staging wait
+sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     k-induction, 2 steps,   95 s
+                                done pulse, hard-decision beats and staging wait, in        unbounded
+                                every iteration, attempt and sector
 ==============  ==============  ==========================================================  ======================  =========
 
 The times were measured on an otherwise idle 8-core machine. PDR times vary from run to run (ingest_order took between 125 and 320 seconds). Run two at a time, the set took 7.5 minutes.
@@ -99,7 +100,7 @@ The order from the input stream to the output stream is proved unit by unit, and
 * term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 14 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline).
 * term_bounds: the same wrapper with ``BRD_FORMAL_TERM_BOUNDS`` defined, which swaps the order assertions for those of the handshake toward brd_sched (a start only between attempts and on a buffer below 3, exactly one continue or stop after each iteration end), the attempt bounds of `Sector latency`_, and that no hard-decision beat arrives while a result is offered. It closes by k-induction at 16 steps with lemmas on the attempt (state against the handshake, iteration count, sampled registers). Together in one proof the two sets did not close in ten minutes.
 * out_order: brd_out with results offered by a free source that holds each until it is taken, free output ready, and free hard-decision, channel and APB inputs, except that no hard-decision beat arrives while a result is offered. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output, and two releases are never in consecutive cycles.
-* sched_contract: brd_sched with the retire side of sched_hazard (``formal/brd_formal_sched_env.sv`` holds the two and the brd_term handshake that term_bounds proves). It proves the rules of the decoder model on brd_sched itself (see below). PDR did not close it in ten minutes, so like sched_hazard it is a bounded check of 135 cycles from reset, which holds the whole first iteration of an attempt started in the first 14 cycles, its done pulse and the decision after it. Later iterations and a retry start from a drained pipeline, but that argument is not part of the proof. A k-induction at 36 steps, with lemmas on the generator stages, the layers in flight on the retire side and the handshake, passed its base case, but its induction step was still undecided after 15 minutes. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
+* sched_contract: the wrapper of sched_hazard, which holds brd_sched, the delay-line retire side and the rules of the brd_term handshake that term_bounds proves, inside ``formal/brd_formal_sched_env.sv``. It proves the rules of the decoder model on brd_sched itself (see below). The environment derives the hard-decision beats from the delay line: column j of a group retires LAT_LAST_TO_RETIRE + j cycles after the group's last column, LAT_MEM_WRITE cycles ahead of its APP write, and two groups whose retires meet count as overlapping output phases. The proof is unbounded and closes by k-induction at 2 steps. The lemmas of sched_hazard are asserted again in it, and three more tie the wrapper's record to the unit: the iteration open in the wrapper is the one brd_sched runs and agrees with it on the first iteration, the staging is still awaited only while nothing of layer 2 has been issued in the iteration, and the count of cycles since the last beat matches the beats still on the delay line. With the staging wait removed from brd_sched the proof fails at the staging lemma. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
 
 The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order and term_bounds. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats of layers 0 to 2 with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free. sched_contract checks each of these rules as an assertion on brd_sched, with the retire of the retire model as the hard-decision beat, which is where brd_vnu puts it (``vnu_hd_valid`` comes with the APP write of the retire). The contract proof found that the model had held the done pulse back one cycle too long (five cycles after the last beat where brd_sched can give it after four), which left the earliest done pulse out of term_order. The model now allows it, and both brd_term proofs pass with it.
 
@@ -133,8 +134,8 @@ part                                                bound  proved by
 ==================================================  =====  ========================================
 sector report to its take, brd_term free            11     term_order ``a_lemma_done`` (the load
                                                            pipeline is exactly 10 stages)
-start or continue pulse to iteration end, in        I=120  sched_hazard ``a_iteration_bound``
-cycles with the staging free                               (first iteration only)
+start or continue pulse to iteration end, in        I=134  sched_bound ``a_iteration_bound``
+cycles with the staging free                               (every iteration)
 iteration end to the continue or stop decision      S=12   term_bounds ``a_settle_bound``
 iterations of an attempt, against the limit         L, R   term_bounds ``a_iteration_limit``
 sampled at the take
@@ -148,7 +149,7 @@ result offer, the final stop, to its status beat    X=16   out_order ``a_offer_t
 status beat to the release of its buffer            1      out_order ``a_release_after_status``
 ==================================================  =====  ========================================
 
-Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free. Until it is proved for every iteration we use its present proven value, 120 cycles for the first iteration at the formal configuration. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
+Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free, 134 cycles at the formal configuration as `Iteration bound`_ gives it. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
 
 brd_term takes a sector one cycle after its result register is empty and the sector is loaded, starts it a cycle later, and offers the result in the cycle of the final stop, so a sector holds brd_term from its take to the next take for at most
 
@@ -158,21 +159,21 @@ and its buffer is released at most (L + R) * (I + S) + G + X + 3 cycles after it
 
     B = 3 * (L + R) * (I + S) + 3 * G + 2 * W + X + 20 cycles.
 
-At the formal configuration I + S = 132, and 3 * G + 2 * W + X + 20 = 58:
+At the formal configuration I + S = 146, and 3 * G + 2 * W + X + 20 = 58:
 
 ================================  ===========================  ===================================
 registers                         one sector, report to        worst sector, report to release (B)
                                   release
 ================================  ===========================  ===================================
-L = 20, no retry                  2,672                        7,978
-L = 20, retry with R = 20         5,312                        15,898
-L = 31, no retry                  4,124                        12,334
-L = 31, retry with R = 31         8,216                        24,610
+L = 20, no retry                  2,952                        8,818
+L = 20, retry with R = 20         5,872                        17,578
+L = 31, no retry                  4,558                        13,636
+L = 31, retry with R = 31         9,084                        27,214
 ================================  ===========================  ===================================
 
-A single sector's figure is (L + R) * (I + S) + G + X + 14 cycles. The parts are proved at the formal configuration only, and I only for the first iteration of an attempt started in the first 14 cycles after reset, so the bound is complete only once the iteration bound holds for every iteration. The decoder model of term_bounds ends an iteration at a free time, so S, the limits and the retry hold whatever I is. The figures take the output as never held. Output back-pressure and input idles add their own cycles.
+A single sector's figure is (L + R) * (I + S) + G + X + 14 cycles. The parts are proved at the formal configuration only. There I holds for every iteration, first or later, in any attempt and sector, by sched_bound and the two steps of its argument that are not proved (a staging hold longer than DRAIN + 3 cycles, and the start at sequence number 0 and extrinsic bank 0). At other configurations I is argued, not proved. The decoder model of term_bounds ends an iteration at a free time, so S, the limits and the retry hold whatever I is. The figures take the output as never held. Output back-pressure and input idles add their own cycles.
 
-The testbench watchdog (``sector_budget`` in ``dv/tb/brd_tb.sv``) gives every queued sector its share C of this bound at the configuration under test, with I = NB_ROWS * (GROUPS * NB_COLS + ROUND_TRIP + 1), which is 120 at the formal configuration, and with W and G scaled by the output beats (BEATS_OUT + 8 and BEATS_OUT + 1). Its load and unload are stretched by the test's input idle and output stall rates, and 2,000 cycles a sector leave room for the gaps between test phases. The watchdog fails the test when it fires. This formula for I and the scaling of W and G with BEATS_OUT are not proved at other configurations. The brd_out checker asserts the scaled W, G and X whenever the output was not held, so every test with an unheld output checks them.
+The testbench watchdog (``sector_budget`` in ``dv/tb/brd_tb.sv``) gives every queued sector its share C of this bound at the configuration under test, with I from the formula of `Iteration bound`_ (134 at the formal configuration, 1,949 at the default), and with W and G scaled by the output beats (BEATS_OUT + 8 and BEATS_OUT + 1). Its load and unload are stretched by the test's input idle and output stall rates, and 2,000 cycles a sector leave room for the gaps between test phases. The watchdog fails the test when it fires. This formula for I and the scaling of W and G with BEATS_OUT are not proved at other configurations. The brd_out checker asserts the scaled W, G and X whenever the output was not held, so every test with an unheld output checks them.
 
 Assumptions and cut points
 --------------------------
@@ -187,4 +188,4 @@ Every proof starts from reset and sees no later reset, so the reset rules of :do
 Simulation counterparts
 -----------------------
 
-The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration: the list head, order, distinct deviations, range and a fill at or above the last value in the brd_vnu checker, the layer hazard and the sub-bank rule in the brd_sched checker, result order and the result handshake in the brd_term checker, and the status order, data beat count and release in the brd_out checker. The exact fill rule, the iteration, decision and output bounds, and the tags and length errors of the input framing are not asserted in the checkers.
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order, distinct deviations, range and a fill at or above the last value, and the brd_cnu checker the column order and form of the lists it receives and the saturation of the new C2V messages. Three proved rules are not asserted: the exact fill of vnu_list (min(last + offset, MSG_MAX)), the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
