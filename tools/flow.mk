@@ -264,3 +264,29 @@ endef
 # Merge of the counts of several runs, followed by the output file and then
 # the inputs
 COV_MERGE_COMMAND = $(VERILATOR_COVERAGE) --write
+
+# ---------------------------------------------------------------------------
+# Gate-level simulation, used by dv/gls/gls.mk
+# ---------------------------------------------------------------------------
+
+# Cell models of the ASAP7 platform, typical corner. empty.v holds the tap,
+# fill and decap cells, which have no function.
+GLS_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+GLS_CELL_MODELS := \
+  $(GLS_CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
+  $(GLS_CELL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  $(GLS_CELL_DIR)/asap7sc7p5t_OA_RVT_TT_201020.v \
+  $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  $(GLS_CELL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  $(GLS_CELL_DIR)/empty.v
+
+# A netlist in four states from unknown values, compiled and run in one call.
+# Paths and timing checks are off, so the cells switch in zero time. The
+# testbench files set no time scale and take 1 ns.
+# $(1) build folder, $(2) file list, $(3) top, $(4) seed, $(5) plusargs,
+# $(6) log
+define gls_run
+mkdir -p $(1)/tmp; TMPDIR=$(abspath $(1))/tmp timeout $(TEST_TIMEOUT) $(SIMULATOR) sim -f $(2) $(DPI_SOURCES) \
+  $(if $(DPI_SOURCES),$(addprefix --c-include ,$(wildcard $(DPI_INCLUDE)))) \
+  --top $(3) -nospecify --timescale 1ns/1ps -timeout $(SIM_TIME_LIMIT) --seed $(4) $(5) > $(6) 2>&1
+endef
