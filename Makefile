@@ -112,6 +112,7 @@ help:
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
 	echo "make perf            200-sector cycle and throughput runs of the default build"
 	echo "make formal          every proof of formal/ at the formal configuration"
+	echo "make gls             netlist of Z = 32, P = 8 through a top-level test and from unknown values"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -380,3 +381,6 @@ include dv/perf.mk
 
 # Proofs at the formal configuration
 include formal/formal.mk
+
+# Equivalence and gate-level runs of the netlists
+include dv/gls/gls.mk

@@ -218,6 +218,8 @@ module brd_tb;
   longint stop_cycles[$];
   int start_count;
   int stop_count;
+  // A flat netlist has no unit ports to probe
+`ifndef BRD_TB_NETLIST
   initial begin
     start_count = 0;
     stop_count  = 0;
@@ -235,6 +237,7 @@ module brd_tb;
       end
     end
   end
+`endif
 
   // Reset, asserted and released away from the clock edge. Everything in
   // flight is forgotten once rst_n is low. A sector given as first is queued
