@@ -34,6 +34,7 @@ SYNTH_LIBS := $(CELL_LIBS_SLOW) $(MACRO_LIBS)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SCRIPT := tools/synth.tcl
 EQUIV_BUDGET ?= 1800
+EQUIV_MEMORY_GB ?= 12
 
 empty :=
 space := $(empty) $(empty)
@@ -135,38 +136,52 @@ SYNTH_TOP='$(1)' SYNTH_LISTS='$(2)' SYNTH_SDC='$(3)' SYNTH_OUT='$(4)' \
   [ $$rc -eq 0 ] || { tail -n 20 $(4)/synth.log; echo "synthesis failed, see $(4)/synth.log"; exit 1; }
 endef
 
-# Equivalence of the synthesized netlist with the RTL, in two jobs
+# Equivalence of a netlist with the RTL, in two jobs
 # The first compares against an independent reading of the RTL. It runs with
 # the control rule off, because that reference has no register names to pair
 # the reset synchronizer with. The second pairs every register against the
 # synthesizer's word-level view of the RTL, so the rule on clears and clocks
 # is checked there.
-# $(1) top, $(2) reference under out/, $(3) further keys
+# $(1) top, $(2) reference under out/, $(3) candidate under out/, $(4) job,
+# $(5) further keys
 define equiv_job
 { echo "input_paths:"; \
   echo "  - ['out/$(2)', 'out/ref.v.boxes']"; \
-  echo "  - ['out/net.v', 'out/ref.v.boxes']"; \
+  echo "  - ['out/$(3)', 'out/ref.v.boxes']"; \
   echo "verilog_design1_top: '$(1)'"; \
   echo "verilog_design2_top: '$(1)'"; \
   echo "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))]"; \
   echo "golden_x: free"; \
   echo "clock: ['clk']"; \
   echo "hints: ['out/stages']"; \
+  echo "report_json: '$(4).json'"; \
   echo "budget_wall_s: $(EQUIV_BUDGET)"; \
-  printf '%s\n' $(3); }
+  echo "budget_rss_gb: $(EQUIV_MEMORY_GB)"; \
+  printf '%s\n' $(5); }
 endef
 
-# $(1) top, $(2) file lists, $(3) synthesis folder holding out/
+# The checker refuses inputs in its working folder and paths through links,
+# so it runs in the real synthesis folder with every input in out/. Only exit
+# status 0 with an EQUIVALENT verdict passes; no answer within the budget
+# (exit 2) fails like a difference.
+# $(1) top, $(2) file lists, $(3) synthesis folder holding out/, $(4)
+# candidate netlist under out/, $(5) prefix of the job names
 define equiv_run
+[ -f $(3)/out/$(4) ] && [ -f $(3)/out/words.v ] && [ -f $(3)/out/stages/ladder.txt ] || \
+  { echo "no netlist, word-level view or stages in $(3)/out"; exit 1; }
 $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
   -o $(3)/out/ref.v --findings $(3)/out/ref_findings.txt $(addprefix -f ,$(2)) \
   > $(3)/ref.log 2>&1 || { cat $(3)/ref.log; exit 1; }
-$(call equiv_job,$(1),ref.v,'mode: replace' 'coarse_cells: true' 'control_rule: off') > $(3)/equiv_ref.yaml
-$(call equiv_job,$(1),words.v,'mode: strict' 'coarse_cells: words' 'controls: plain') > $(3)/equiv_words.yaml
-cd $$(realpath $(3)) && for job in equiv_ref equiv_words; do \
+$(call equiv_job,$(1),ref.v,$(4),$(5)_ref,'mode: replace' 'coarse_cells: true' 'control_rule: off') > $(3)/$(5)_ref.yaml
+$(call equiv_job,$(1),words.v,$(4),$(5)_words,'mode: strict' 'coarse_cells: words' 'controls: plain') > $(3)/$(5)_words.yaml
+cd $$(realpath $(3)) && for job in $(5)_ref $(5)_words; do \
+  start=$$(date +%s); \
   $(EQUIV_TOOL) --config $$job.yaml > $$job.log 2>&1; \
-  rc=$$?; grep -h 'Verdict' $$job.log | tail -n 1; \
-  [ $$rc -eq 0 ] || { tail -n 20 $$job.log; echo "equivalence not proved, see $(3)/$$job.log"; exit 1; }; \
+  rc=$$?; echo "$$job: exit status $$rc after $$(( $$(date +%s) - start )) s"; \
+  grep -h 'Verdict' $$job.log | tail -n 1 | sed 's/^.*Verdict/Verdict/'; \
+  if [ $$rc -ne 0 ] || ! grep -q 'Verdict: EQUIVALENT (exit 0)' $$job.log; then \
+    tail -n 20 $$job.log; echo "equivalence not proved, see $(3)/$$job.log"; exit 1; \
+  fi; \
 done
 endef
 
