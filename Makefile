@@ -106,6 +106,7 @@ help:
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
 	echo "make synth-report    figures of the last synthesis"
 	echo "make pnr             synthesis and layout of Z = 32, P = 8 at both corners"
+	echo "make equiv-routed    equivalence of the routed netlist of make pnr with the RTL"
 	echo "make mutants         every row of the mutant table against its test"
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
 	echo "make fer             sector failure rate of the fixed and float models"
@@ -221,7 +222,7 @@ synth:
 	$(call synth_run,$(TOP),$(DEFAULT_RTL_LISTS),$(SYN_SDC),$(BUILD_DIR)/syn)
 
 equiv: synth
-	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn)
+	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn,net.v,synth)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

@@ -7,9 +7,10 @@ GLS_X_TB ?= dv/gls/brd_gls_x_tb.sv
 GLS_TEST ?= mixed
 GLS_SEED ?= 15
 PNR_NETLIST = $(PNR_DIR)/syn/out/net.v
+PNR_ROUTED = $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
 PNR_RTL_SOURCES = $(shell sed -e 's@//.*@@' $(PNR_LISTS) | grep -v '^[+-]')
 
-.PHONY: synth-pnr gls
+.PHONY: synth-pnr gls equiv-routed
 
 # Synthesis of the layout configuration alone, as make pnr does it
 synth-pnr:
@@ -35,3 +36,10 @@ gls: $(PNR_NETLIST)
 	rc=$$?; ( $(call judge_log,$(GLS_DIR)/from_x.log,$$rc,$(SIM_ERROR_PATTERN),netlist $(PNR_CFG) from unknown values) ) || failed=1; \
 	grep -h 'cycles' $(GLS_DIR)/$(GLS_TEST).log $(GLS_DIR)/from_x.log; \
 	[ $$failed -eq 0 ]
+
+# The routed netlist of make pnr against the RTL, guided by the stages of the
+# synthesis that make pnr ran
+equiv-routed:
+	$(call need_files,$(PNR_ROUTED) $(PNR_LISTS))
+	cp $(PNR_ROUTED) $(PNR_DIR)/syn/out/routed.v
+	$(call equiv_run,$(TOP),$(PNR_LISTS),$(PNR_DIR)/syn,routed.v,routed)
