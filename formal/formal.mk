@@ -17,7 +17,9 @@ FORMAL_PROOFS ?= \
   sched_hazard:900 \
   ingest_order:600 \
   term_order:600 \
-  out_order:300
+  term_bounds:300 \
+  out_order:300 \
+  sched_contract:900
 
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
@@ -26,14 +28,16 @@ FORMAL_TARGETS := formal formal-run formal-summary $(addprefix formal-,$(FORMAL_
 FORMAL_SUBMAKE = $(MAKE) -f $(FORMAL_MAKEFILE) SHELL=/bin/bash FORMAL_BUILD_DIR=$(FORMAL_BUILD_DIR)
 
 .PHONY: $(FORMAL_TARGETS)
-.SILENT: $(FORMAL_TARGETS)
+ifndef VERBOSE
+.SILENT:
+endif
 
 # The proofs run in a make of this file alone, so that this file also works
 # without the Makefile around it
 formal:
 	mkdir -p $(FORMAL_BUILD_DIR)
 	rm -f $(FORMAL_BUILD_DIR)/*.result
-	$(FORMAL_SUBMAKE) -j$(FORMAL_JOBS) formal-run
+	$(FORMAL_SUBMAKE) -k -j$(FORMAL_JOBS) formal-run || true
 	$(FORMAL_SUBMAKE) formal-summary
 
 formal-run: $(addprefix formal-,$(FORMAL_NAMES))
@@ -71,7 +75,8 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	  fi; \
 	fi; \
 	seconds=$$(( $$(date +%s) - start )); \
-	echo "$$verdict $*$${reason:+ ($$reason)} [$$seconds s]" | tee $(FORMAL_BUILD_DIR)/$*.result
+	echo "$$verdict $*$${reason:+ ($$reason)} [$$seconds s]" | tee $(FORMAL_BUILD_DIR)/$*.result; \
+	[ $$verdict = PASS ]
 
 formal-summary:
 	passed=0; failed=0; \
