@@ -221,8 +221,6 @@ module brd_tb;
   longint stop_cycles[$];
   int start_count;
   int stop_count;
-  // A flat netlist has no unit ports to probe
-`ifndef BRD_TB_NETLIST
   initial begin
     start_count = 0;
     stop_count  = 0;
@@ -240,7 +238,6 @@ module brd_tb;
       end
     end
   end
-`endif
 
   // Reset, asserted and released away from the clock edge. Everything in
   // flight is forgotten once rst_n is low. A sector given as first is queued
