@@ -12,7 +12,7 @@ module brd_gls_x_tb;
   // Ports
   logic clk, rst_n;
   logic s_axis_tvalid, s_axis_tready, s_axis_tlast;
-  logic [IN_W-1:0] s_axis_tdata;
+  logic [ IN_W-1:0] s_axis_tdata;
   logic [TAG_W-1:0] s_axis_tuser;
   logic m_axis_tvalid, m_axis_tready, m_axis_tlast, m_axis_tuser;
   logic [OUT_W-1:0] m_axis_tdata;
@@ -46,7 +46,11 @@ module brd_gls_x_tb;
     return count;
   endfunction
 
-  // Control outputs, checked in the middle of every cycle
+  // Control outputs, checked in the middle of every cycle. The stimulus
+  // reads the handshakes as seen there, ahead of the edge that takes them.
+  logic input_ready_seen;
+  logic apb_ready_seen;
+  logic status_seen;
   int unknown_cycles;
   int reset_errors;
   int start_unknown_bits;
@@ -61,6 +65,9 @@ module brd_gls_x_tb;
     forever begin
       @(negedge clk);
       cycle++;
+      input_ready_seen = s_axis_tready === 1'b1;
+      apb_ready_seen = apb_pready === 1'b1;
+      status_seen = m_axis_tvalid === 1'b1 && m_axis_tlast === 1'b1;
       if (active) begin
         checked_cycles++;
         if (checked_cycles == 1) start_unknown_bits = count_unknown(m_axis_tdata);
@@ -70,16 +77,27 @@ module brd_gls_x_tb;
           unknown_cycles++;
           if (unknown_cycles <= REPORT_LIMIT)
             $display(
-                "ERROR: cycle %0d after reset: s_axis_tready %b m_axis_tvalid %b m_axis_tlast %b m_axis_tuser %b apb_pready %b apb_pslverr %b",
-                checked_cycles, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, apb_pready,
-                apb_pslverr);
+                "ERROR: cycle %0d: tready tvalid tlast tuser pready pslverr %b%b%b%b%b%b",
+                checked_cycles,
+                s_axis_tready,
+                m_axis_tvalid,
+                m_axis_tlast,
+                m_axis_tuser,
+                apb_pready,
+                apb_pslverr
+            );
         end
       end else if (rst_n === 1'b0 && cycle > 1 &&
                    {s_axis_tready, m_axis_tvalid, apb_pready} !== 3'b000) begin
         reset_errors++;
         if (reset_errors <= REPORT_LIMIT)
-          $display("ERROR: cycle %0d in reset: s_axis_tready %b m_axis_tvalid %b apb_pready %b",
-                   cycle, s_axis_tready, m_axis_tvalid, apb_pready);
+          $display(
+              "ERROR: cycle %0d in reset: s_axis_tready %b m_axis_tvalid %b apb_pready %b",
+              cycle,
+              s_axis_tready,
+              m_axis_tvalid,
+              apb_pready
+          );
       end
     end
   end
@@ -95,7 +113,7 @@ module brd_gls_x_tb;
     @(posedge clk);
     apb_penable <= 1'b1;
     @(posedge clk);
-    while (apb_pready !== 1'b1) begin
+    while (!apb_ready_seen) begin
       if (cycle > CYCLE_LIMIT) finish_run("APB access never completed");
       @(posedge clk);
     end
@@ -109,8 +127,11 @@ module brd_gls_x_tb;
     $display("%0d cycles after reset checked, %0d unknown bits of m_axis_tdata in the first",
              checked_cycles, start_unknown_bits);
     if (reason == "" && (unknown_cycles != 0 || reset_errors != 0))
-      reason = $sformatf("%0d cycles with unknown controls after reset, %0d in reset not low",
-                         unknown_cycles, reset_errors);
+      reason = $sformatf(
+          "%0d cycles with unknown controls after reset, %0d in reset not low",
+          unknown_cycles,
+          reset_errors
+      );
     if (reason == "" && start_unknown_bits == 0)
       reason = "m_axis_tdata known after reset, so the run did not start from unknown values";
     if (reason != "") begin
@@ -153,7 +174,7 @@ module brd_gls_x_tb;
       s_axis_tlast <= beat == BEATS_IN - 1;
       s_axis_tuser <= beat == 0 ? TAG_W'(seed) : '0;
       @(posedge clk);
-      while (s_axis_tready !== 1'b1) begin
+      while (!input_ready_seen) begin
         if (cycle > CYCLE_LIMIT) finish_run("input beat never accepted");
         @(posedge clk);
       end
@@ -161,7 +182,7 @@ module brd_gls_x_tb;
     s_axis_tvalid <= 1'b0;
     s_axis_tlast  <= 1'b0;
 
-    while (!(m_axis_tvalid === 1'b1 && m_axis_tlast === 1'b1)) begin
+    while (!status_seen) begin
       if (cycle > CYCLE_LIMIT) finish_run("no status beat");
       @(posedge clk);
     end
