@@ -33,7 +33,7 @@ MACRO_LIBS := $(addprefix $(CELL_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
 SYNTH_LIBS := $(CELL_LIBS_SLOW) $(MACRO_LIBS)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SCRIPT := tools/synth.tcl
-EQUIV_BUDGET ?= 1800
+EQUIV_BUDGET ?= 3600
 EQUIV_MEMORY_GB ?= 12
 
 empty :=
