@@ -29,12 +29,14 @@ gls: $(PNR_NETLIST)
 	  printf '%s\n' $(GLS_CELL_MODELS) $(PNR_NETLIST); \
 	  printf -- '-f %s\n' $(TB_LIST); } > $(GLS_DIR)/files.f
 	{ cat $(GLS_DIR)/files.f; echo $(GLS_X_TB); } > $(GLS_DIR)/files_x.f
-	failed=0; \
+	failed=0; start=$$(date +%s); \
 	$(call gls_run,$(GLS_DIR),$(GLS_DIR)/files.f,$(TB_TOP),$(GLS_SEED),+test=$(GLS_TEST) +seed=$(GLS_SEED),$(GLS_DIR)/$(GLS_TEST).log); \
 	rc=$$?; ( $(call judge_log,$(GLS_DIR)/$(GLS_TEST).log,$$rc,$(SIM_ERROR_PATTERN),netlist $(PNR_CFG) $(GLS_TEST) $(GLS_SEED)) ) || failed=1; \
+	echo "$$(grep -h 'cycles$$' $(GLS_DIR)/$(GLS_TEST).log), $$(( $$(date +%s) - start )) s"; \
+	start=$$(date +%s); \
 	$(call gls_run,$(GLS_DIR),$(GLS_DIR)/files_x.f,brd_gls_x_tb,$(GLS_SEED),+seed=$(GLS_SEED),$(GLS_DIR)/from_x.log); \
 	rc=$$?; ( $(call judge_log,$(GLS_DIR)/from_x.log,$$rc,$(SIM_ERROR_PATTERN),netlist $(PNR_CFG) from unknown values) ) || failed=1; \
-	grep -h 'cycles' $(GLS_DIR)/$(GLS_TEST).log $(GLS_DIR)/from_x.log; \
+	echo "$$(grep -h 'cycles after reset' $(GLS_DIR)/from_x.log), $$(( $$(date +%s) - start )) s"; \
 	[ $$failed -eq 0 ]
 
 # The routed netlist of make pnr against the RTL, guided by the stages of the
