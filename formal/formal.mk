@@ -12,10 +12,13 @@ FORMAL_JOBS ?= 2
 # limit is undecided, and undecided is a failure.
 FORMAL_PROOFS ?= \
   vnu_list:300 \
+  vnu_compare:300 \
   vnu_rank:300 \
-  vnu_order:120 \
-  sched_hazard:900 \
-  ingest_order:600 \
+  vnu_key:600 \
+  vnu_order:300 \
+  sched_hazard:600 \
+  sched_bound:900 \
+  ingest_order:300 \
   term_order:600 \
   term_bounds:300 \
   out_order:300 \
