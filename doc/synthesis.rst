@@ -130,6 +130,40 @@ run time of the layout                 23 minutes          ``make pnr``
 
 The worst setup endpoint at WC is ``apb_pslverr``, the APB path from input to output described above. It missed by 364 ps after placement and by 10 ps after clock tree synthesis and its repair, and the routed block meets it by 65 ps once the wires are extracted. We would rather not depend on that, so the response has since been registered in the setup phase, and the layout has not been run again. The hold slack at BC is thin and sits on the write-data pins of the row-state macros, whose Liberty has one corner only. On a shared 8-core machine clock tree synthesis with its hold repair took 7 of the 23 minutes and detailed routing 4. Synthesis ahead of the layout took about 4 minutes.
 
+Equivalence and gate-level runs
+-------------------------------
+
+Each netlist is proved equal to the RTL by the equivalence checker, and the netlist of Z = 32, P = 8 also runs in the simulator. The checker reads the netlist flat, with every fakeram macro a black box that is compared at its pins, so the macros' contents and timing are outside the proof. It runs two jobs on each netlist:
+
+* against an independent reading of the RTL, in which registers may be merged or moved, every power-up state of the netlist must act like one of the RTL (``mode: replace``). That reference cannot name the registers of the reset synchronizer, so glitches on clocks and clears are not looked for in this job.
+* against the word-level view that synthesis writes, every register is paired with its RTL register by name and compared from the first cycle (``mode: strict``), and clocks and clears must come straight from ``clk`` and the synchronizer. This view takes the register record of synthesis on trust, which is why the first job is run as well.
+
+An x of the RTL is free in both jobs, so the netlist must agree whatever value it stands for. A job that runs out of time or memory gives no answer and fails its target.
+
+``make gls`` runs the synthesized netlist of Z = 32, P = 8 with the macro models of ``dv/ram_models`` and the ASAP7 cell models of the stock flow, in four states with zero cell delay and no timing checks. No register is set at time 0, so every one starts unknown. Two runs are made:
+
+* the ``mixed`` test of the top-level testbench (seed 15), with every output beat and status compared bit for bit with the C model. The testbench and its cover points probe two ports of ``brd_term`` (``term_sched_start`` and ``term_sched_stop``), which the flat netlist does not have. The gate-level build binds a stand-in named ``u_term`` into ``brd_top`` that holds both low (``dv/gls/brd_gls_term_probe.sv``), so the testbench runs unchanged, but the tests that wait for these pulses (``reg_decode`` and the performance runs) cannot run on a netlist.
+* ``dv/gls/brd_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LIMIT in the first cycle out of reset and then streams one sector of random symbols through the block, with its output taken at once. In every cycle from the first after the synchronizer releases until the end of the run it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known. In reset it checks that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. The data registers have no reset, so ``m_axis_tdata`` is unknown in the first cycle out of reset, and the run fails if it is not, because it would then not have started from unknown values.
+
+The runs below were made on a shared 8-core machine with at most four threads each. The synthesized netlists come from the RTL as it ships. The routed netlist comes from the layout of the RTL before the counters were split (see above), and was checked against that RTL, because the layout of the shipped RTL had not finished.
+
+=======================================  ============================  ==============================  ===============  =====================
+run                                      netlist                       result                          run time         make target
+=======================================  ============================  ==============================  ===============  =====================
+synthesis of the shipped size            Z = 304, P = 16               1,076,588 cells                 464 s            ``make equiv``
+equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  933 s, 9.0 GB    ``make equiv``
+equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  1,021 s, 8.8 GB  ``make equiv``
+equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   917 s, 8.7 GB    ``make equiv-routed``
+equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   557 s, 9.0 GB    ``make equiv-routed``
+synthesis of Z = 32, P = 8               Z = 32, P = 8                 439,201 cells                   318 s            ``make gls``
+top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    24 s             ``make gls``
+control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      14 s             ``make gls``
+=======================================  ============================  ==============================  ===============  =====================
+
+The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 40 minutes from synthesis to the last verdict. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. The synthesized netlist of Z = 32, P = 8 that ``make gls`` ran is byte for byte the one that ``make pnr`` synthesizes from the same RTL.
+
+While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the earlier RTL was also proved equal to it in both jobs (about ten minutes each), and ``make gls`` passed on that netlist as well.
+
 What was run
 ------------
 
