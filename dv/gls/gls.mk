@@ -8,7 +8,7 @@ GLS_TEST ?= mixed
 GLS_SEED ?= 15
 PNR_NETLIST = $(PNR_DIR)/syn/out/net.v
 PNR_ROUTED = $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
-PNR_RTL_SOURCES = $(shell sed -e 's@//.*@@' $(PNR_LISTS) | grep -v '^[+-]')
+PNR_RTL_SOURCES = $(shell sed -e 's@//.*@@' $(PNR_LISTS) 2>/dev/null | grep -v '^[+-]')
 
 .PHONY: synth-pnr gls equiv-routed
 
