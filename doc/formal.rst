@@ -8,11 +8,14 @@ At this configuration a sector has 16 symbols in 8 input beats and 4 information
 Running the proofs
 ------------------
 
-``make formal`` runs every proof listed in ``formal/formal.mk`` two at a time, prints one line per proof and a closing count, and fails if any proof fails::
+``make formal`` runs every proof listed in ``formal/formal.mk``, FORMAL_JOBS at a time (two by default), prints one line per proof and a closing count, and fails if any proof fails::
 
-    PASS sched_hazard [302 s]
-    FAIL vnu_order (undecided after 120 s) [120 s]
-    6 passed, 1 failed
+    PASS vnu_list [26 s]
+    ...
+    PASS sched_bound [336 s]
+    14 passed, 0 failed
+
+``make ci`` runs each proof as an item of its own beside the simulations, with a limit of its wall-clock limit plus two minutes.
 
 Each proof has a wall-clock limit in ``formal/formal.mk``. A proof still running at its limit is undecided and counts as failed. The logs and work folders are in ``build/formal``. Most proofs have a second task that asks the solver for a trace reaching the checked events (a fourth sector report, a second status beat, a layer-1 APP read), which shows that the assumptions do not rule the checks out. A proof passes only if both tasks pass.
 
@@ -55,7 +58,7 @@ sched_contract  brd_sched       the iteration rules of the decoder model of term
                                 every iteration, attempt and sector
 ==============  ==============  ==========================================================  ======================  =========
 
-The times were measured on an otherwise idle 8-core machine. PDR times vary from run to run (ingest_order took between 125 and 320 seconds). Run two at a time, the set took 7.5 minutes.
+The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running. sby runs the tasks of one proof side by side, so a proof with several tasks (vnu_key, cnu_gen) uses more than one core for part of its run. The last ``make formal`` on the proofs as they are, three at a time beside a coverage run, passed all 14 in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
 
 Message order and saturation
 ----------------------------
