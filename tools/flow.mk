@@ -45,6 +45,8 @@ ROUTER_EXE := $(shell command -v $(ROUTER) 2>/dev/null)
 
 # Every tool of the flow must be on PATH
 FLOW_TOOLS := $(SIMULATOR) $(VERILATOR) $(SLANG) $(SYNTH_TOOL) $(EQUIV_TOOL) $(ROUTER) $(C_COMPILER)
+# Proofs of formal/: SymbiYosys, the Yosys it runs, and the solvers of its engines
+FLOW_TOOLS += sby yosys yices-smt2 bitwuzla btormc
 define check_tools
 missing=0; \
 for tool in $(FLOW_TOOLS); do \
