@@ -544,23 +544,23 @@ In the runs above no default-size run waited on the interlock or on an APP sub-b
 Results
 ~~~~~~~
 
-The figures below are from the ``make coverage JOBS=2`` run described above, which passed. Each configuration's line gives its own runs alone.
+The figures below are from a ``make coverage JOBS=4`` run on the sources as they ship, which passed in 24 minutes 41 seconds on a shared 8-core machine (880 s of builds, two at a time, and 599 s for the 32 runs). Each configuration's line gives its own runs alone.
 
 =================  ============================  ============================  ============================
 build              before exclusions             after exclusions              runs
 =================  ============================  ============================  ============================
-default            1,452 of 1,675 lines (86.7%)  1,452 of 1,452 lines (100%)   6
-                   572 of 625 branches (91.5%)   572 of 572 branches (100%)
-z32_p8             1,461 of 1,684 lines (86.8%)  1,461 of 1,461 lines (100%)   17
-                   575 of 629 branches (91.4%)   575 of 576 branches (99.8%)
-z16_p16            1,441 of 1,680 lines (85.8%)  1,441 of 1,457 lines (98.9%)  2
-                   565 of 631 branches (89.5%)   565 of 577 branches (97.9%)
+default            1,448 of 1,671 lines (86.7%)  1,448 of 1,448 lines (100%)   6
+                   555 of 608 branches (91.3%)   555 of 555 branches (100%)
+z32_p8             1,457 of 1,680 lines (86.7%)  1,457 of 1,457 lines (100%)   20
+                   559 of 612 branches (91.3%)   559 of 559 branches (100%)
+z16_p16            1,433 of 1,676 lines (85.5%)  1,433 of 1,453 lines (98.6%)  2
+                   549 of 614 branches (89.4%)   549 of 560 branches (98.0%)
 brd_cnu bench      147 of 157 lines (93.6%)      147 of 147 lines (100%)       2
                    63 of 67 branches (94.0%)     63 of 63 branches (100%)
 brd_vnu bench      194 of 276 lines (70.3%)      194 of 194 lines (100%)       2
                    76 of 100 branches (76.0%)    76 of 76 branches (100%)
-merged             1,472 of 1,695 lines (86.8%)  1,472 of 1,472 lines (100%)   29
-                   581 of 635 branches (91.5%)   581 of 581 branches (100%)
+merged             1,468 of 1,691 lines (86.8%)  1,468 of 1,468 lines (100%)   32
+                   564 of 618 branches (91.3%)   564 of 564 branches (100%)
 =================  ============================  ============================  ============================
 
 The benches count only the files of their own unit (brd_vnu with brd_ram_sp).
@@ -574,11 +574,11 @@ brd_vnu    191 of 191         74 of 74
 brd_cnu    147 of 147         63 of 63
 brd_sched  156 of 156         59 of 59
 brd_term   406 of 406         140 of 140
-brd_out    263 of 263         134 of 134
+brd_out    259 of 259         117 of 117
 shared     17 of 17           9 of 9
-total      1,472 of 1,472     581 of 581
+total      1,468 of 1,468     564 of 564
 =========  =================  =================
 
-"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 30 cover points were hit: the 30 cover statements of the checkers (7 in brd_cnu, 4 in brd_in, 1 in brd_mem, 7 in brd_out, 4 in brd_sched, 3 in brd_term and 4 in brd_vnu). The testbench had no covergroup in these runs.
+"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 189 cover points were hit: 144 covergroup bins and 4 cover properties of the testbench, and 41 cover statements of the checkers. A checker that is bound in a unit bench as well as at the top (brd_cnu, brd_vnu) is counted once for each.
 
 Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected.
