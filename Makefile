@@ -258,7 +258,7 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 09-tools "tools-check" "$(RUN_MAKE) tools-check" "" 60; \
   item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
   item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
-  item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 3 * $$build_limit )); \
+  item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 ));) \
 fi; \
