@@ -106,12 +106,14 @@ help:
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
 	echo "make synth-report    figures of the last synthesis"
 	echo "make pnr             synthesis and layout of Z = 32, P = 8 at both corners"
+	echo "make equiv-routed    equivalence of the routed netlist of make pnr with the RTL"
 	echo "make mutants         every row of the mutant table against its test"
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
 	echo "make perf            200-sector cycle and throughput runs of the default build"
 	echo "make formal          every proof of formal/ at the formal configuration"
+	echo "make gls             netlist of Z = 32, P = 8 through a top-level test and from unknown values"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -220,7 +222,7 @@ synth:
 	$(call synth_run,$(TOP),$(DEFAULT_RTL_LISTS),$(SYN_SDC),$(BUILD_DIR)/syn)
 
 equiv: synth
-	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn)
+	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn,net.v,synth)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
@@ -237,7 +239,9 @@ fer:
 # Test runner
 # Every check becomes an item file (label, command, known flag, time limit)
 # under build/test/items. A second make runs them in parallel, builds first,
-# and the summary counts the results.
+# and the summary counts the results. The unit benches of the coverage merge
+# also run in Verilator in make test. make ci leaves those items out, because
+# its coverage item builds and runs the same benches in the same folders.
 TEST_DIR := $(BUILD_DIR)/test
 ITEM_DIR := $(TEST_DIR)/items
 RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory
@@ -254,7 +258,7 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 09-tools "tools-check" "$(RUN_MAKE) tools-check" "" 60; \
   item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
   item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
-  item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 3 * $$build_limit )); \
+  item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 ));) \
 fi; \
@@ -296,6 +300,12 @@ if [ -f $(UNIT_TESTS) ]; then \
     item 01-build-unit-$$bench-$$(basename $$list .f) "build unit $$bench $$list" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
     item 20-unit-$$tag "unit $$bench $$seed$${plusargs:+ $$plusargs}" \
       "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+    if [[ " $(ITEM_GROUPS) " != *" static "* && " $(COVERAGE_UNIT_LISTS) " == *" $$list "* ]]; then \
+      item 02-build-vunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
+        "$(RUN_MAKE) coverage-unit-build TB=$$bench FLIST=$$list" "" $$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
+      item 21-vunit-$$tag "Verilator unit $$bench $$seed$${plusargs:+ $$plusargs}" \
+        "$(RUN_MAKE) coverage-unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+    fi; \
   done < <(clean_list $(UNIT_TESTS)); \
 else \
   item 18-unit-list "unit test list" "echo missing file $(UNIT_TESTS); exit 1" "" 10; \
@@ -382,3 +392,6 @@ include dv/perf.mk
 
 # Proofs at the formal configuration
 include formal/formal.mk
+
+# Equivalence and gate-level runs of the netlists
+include dv/gls/gls.mk

@@ -8,28 +8,43 @@ At this configuration a sector has 16 symbols in 8 input beats and 4 information
 Running the proofs
 ------------------
 
-``make formal`` runs every proof listed in ``formal/formal.mk`` two at a time, prints one line per proof and a closing count, and fails if any proof fails::
+``make formal`` runs every proof listed in ``formal/formal.mk``, FORMAL_JOBS at a time (two by default), prints one line per proof and a closing count, and fails if any proof fails::
 
-    PASS sched_hazard [302 s]
-    FAIL vnu_order (undecided after 120 s) [120 s]
-    6 passed, 1 failed
+    PASS vnu_list [26 s]
+    ...
+    PASS sched_bound [336 s]
+    14 passed, 0 failed
+
+``make ci`` runs each proof as an item of its own beside the simulations, with a limit of its wall-clock limit plus two minutes.
 
 Each proof has a wall-clock limit in ``formal/formal.mk``. A proof still running at its limit is undecided and counts as failed. The logs and work folders are in ``build/formal``. Most proofs have a second task that asks the solver for a trace reaching the checked events (a fourth sector report, a second status beat, a layer-1 APP read), which shows that the assumptions do not rule the checks out. A proof passes only if both tasks pass.
 
 ==============  ==============  ==========================================================  ======================  =========
 proof           units           what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   14 s
+vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   15 s
                                 saturation and carries fill = min(last + offset, MSG_MAX)
-vnu_rank        brd_vnu_sort    no two field elements get the same rank                     PDR, unbounded          24 s
-vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    PDR                     undecided
+vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and the        k-induction, 1 step,    23 s
+                                compares of its keys, and the compares are transitive       and PDR, unbounded
+vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          60 s
+                                the compares
+vnu_key         brd_vnu_sort    a lower key gets a lower rank, and ranks 0 to N_M - 1 are   k-induction, 1 step     115 s
+                                taken
+vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    k-induction, 2 steps    32 s
                                 their elements, and no element left out ahead of the last
                                 slot
-sched_hazard    brd_sched       no APP read before the previous layer's write to that       bounded, 135 cycles     302 s
-                                symbol is retired, and an iteration ends within 120 cycles
+cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms), so none   k-induction, 3 steps    107 s
+                                is above MSG_MAX and no sum wraps
+sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   94 s
+                                symbol is retired, in every iteration, attempt and sector,  unbounded
+                                and no read and write in one APP sub-bank
+sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     278 s
+                                within 134 cycles, not counting staging-busy cycles         from the pulse
+sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   7 s
+                (two copies)    whose extrinsic banks are turned by a constant run alike    unbounded
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  k-induction, 4 steps    7 s
                                 length errors, in buffer turn, each to a free buffer
-term_order      brd_term        one result per reported sector, in order, held until        k-induction, 14 steps   114 s
+term_order      brd_term        one result per reported sector, in order, held until        k-induction, 14 steps   111 s
                                 taken
 term_bounds     brd_term        the brd_sched handshake, iterations within the sampled      k-induction, 16 steps   36 s
                                 limit, at most one retry, a decision within 12 cycles of
@@ -38,29 +53,86 @@ out_order       brd_out         one status beat per result, in order, after exac
                                 data beats, the buffer released next and one at a time,
                                 the status within 16 cycles of the stop when the output
                                 is not held
-sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     bounded, 135 cycles     593 s
-                                done pulse, hard-decision beats and staging wait
+sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     k-induction, 2 steps,   95 s
+                                done pulse, hard-decision beats and staging wait, in        unbounded
+                                every iteration, attempt and sector
 ==============  ==============  ==========================================================  ======================  =========
 
-The times were measured on an otherwise idle 8-core machine. PDR times vary from run to run (ingest_order took between 125 and 320 seconds). Run two at a time, the set took 7.5 minutes.
+The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running. sby runs the tasks of one proof side by side, so a proof with several tasks (vnu_key, cnu_gen) uses more than one core for part of its run. The last ``make formal`` on the proofs as they are, three at a time beside a coverage run, passed all 14 in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
 
-V2C lists
----------
+Message order and saturation
+----------------------------
 
-The wrapper drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 14 steps with two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start.
+The V2C list of every lane is proved on brd_vnu, and its order on brd_vnu_sort alone, with a free message in every cycle, which covers every message the issue pipeline can hand it. The C2V messages are proved on brd_cnu_gen with free row states, which covers both of its instances in brd_cnu (the old and the new C2V).
 
-Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
+vnu_list drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 14 steps with two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start. Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
 
-Sorting is the hard part. brd_vnu_sort ranks each element by counting the elements ahead of it, and a proof that the ranks order the list needs a counting argument that SAT-based engines find very hard. We prove, on the sort alone with a free message in every cycle, that no two elements share a rank (vnu_rank), so no list slot is claimed twice. The full order (vnu_order) is stated on the same wrapper, with ``BRD_FORMAL_SORT_ORDER`` defined, as three groups of small assertions: consecutive slots in strictly increasing (value, element) order, each slot value equal to the value of its element, and every element left out ranked after the last slot. PDR and a bounded check of a single sort with yices each ran 20 minutes without an answer, and bitwuzla, the bounded engine of ABC and its SAT sweeping gave none within five minutes. It stays in ``make formal`` and fails there as undecided. The list order is checked in simulation by the ``a_list_sorted`` and ``a_list_distinct`` assertions of the brd_vnu checker.
+The sort ranks each entry by counting the entries ahead of it and picks slot k as the entry of rank k. That the ranks order the list is a counting argument, and in one piece it defeated every engine (PDR, k-induction with yices and bitwuzla, and the bounded engines of ABC each ran out of time). We split it into four proofs on the same wrapper, ``formal/brd_formal_vnu_sort.sv``, where one define picks the step. Each step asserts its own lemmas and assumes only lemmas asserted by an earlier step, and the rank adders are a cut point wherever their lemmas stand in for them.
+
+============  ==========================================================  ===================  ===============================
+proof         asserts                                                     assumes              engine
+============  ==========================================================  ===================  ===============================
+vnu_compare   the rank stage holds the message of its list and exactly    nothing              k-induction (1 step), PDR
+              the compares of its keys, and the compares are transitive
+vnu_rank      counting facts of the rank adders for any compares (no      transitive compares  PDR
+              entry ahead gives rank 0, a strictly larger set ahead a
+              larger rank, one more entry ahead a rank one higher), and
+              that the winner of a tournament over the entries left is
+              new and comes before all of them
+vnu_key       a lower key gets a lower rank, and the tournament winners   vnu_compare,         k-induction (1 step)
+              of slots 0 to N_M - 1 have ranks 0 to N_M - 1, one task a   vnu_rank
+              slot, each slot assuming the ones below it
+vnu_order     the list in (value, element) order, each slot value the     vnu_key, message of  k-induction (2 steps)
+              value of its element in the message, and every element      the rank stage
+              left out after the last slot
+============  ==========================================================  ===================  ===============================
+
+The key of an entry is (value, field element), so equal values go to the lower element as :doc:`algorithm` requires, and on ``vnu_cnu_list`` the element of entry k is its deviation XOR the hard decision. The vnu_order cover task reaches a list whose last slot ties with an element left out.
+
+cnu_gen drives brd_cnu_gen with free row states, output columns and first-iteration flags, and its stage enables as brd_cnu drives them. The wrapper builds every term of the check-node rule of :doc:`algorithm` at W_M + 1 bits, with no saturation, and checks that each reliability of the C2V message is at most MSG_MAX, at most every one of its terms, and equal to one of them or to MSG_MAX. So every reliability is exactly min(MSG_MAX, F, pair terms), and no sum wraps. The proof has two tasks. The stage task proves by k-induction at 3 steps that the pair stage holds the saturated terms of its message, and the hard decision of each message. The output task assumes that lemma and proves the reliabilities and the zero message of the first iteration at 1 step. With W_M bits no reliability can exceed MSG_MAX by its width alone, so the range check is the weakest part and the exact minimum is what the proof adds. Its cover task reaches a saturated pair sum and a pair term below the one-deviation term.
+
+sby runs the tasks of a proof side by side, so vnu_key (five tasks) and cnu_gen (three) use more than one core for part of their run. The times in the table above are wall-clock times of ``make formal-<name>`` with one other proof running.
+
+These proofs leave some steps to simulation:
+
+* The order is proved on brd_vnu_sort. The step to ``vnu_cnu_list`` (entry k carries the element of slot k XOR that of slot 0, and slot 0 holds the zero of the normalized message) is not proved. The brd_vnu checker asserts the whole list order, with its tie rule, on ``vnu_cnu_list`` in every test.
+* The consistency of the list with its V2C message is proved on the sort only, and the checker does not assert it, because the message is internal to brd_vnu_issue.
+* cnu_gen proves the generator for any row state and column. That the stored state of the right group feeds it is asserted by the brd_cnu checker, and the row accumulator (the min1 and min2 update) is not proved.
+* Everything is proved at the formal configuration only (16 entries, N_M = 4, W_M = 6).
 
 Layer hazards
 -------------
 
-brd_sched runs against a model of the retire side that follows the datapath timing of :doc:`units`: the output phase of a group starts LAT_LAST_TO_RETIRE cycles after its last column is issued, retires one column a cycle, writes the APP LAT_MEM_WRITE cycles later and shows the write on the retire pointer one cycle after that. brd_term is replaced by free start, continue and stop pulses that keep the handshake (a start only between attempts, one decision after each iteration end), and the staging flag is free.
+brd_sched runs against a model of the retire side in which the datapath is a delay line (``formal/brd_formal_retire_model.sv``). Column j of a group is written to the APP RAM LAT_LAST_TO_WRITE + j cycles after the group's last column was on ``sched_cmd``, and shows on the retire pointer one cycle later with the sequence number, layer and group of that command. The brd_mem checker asserts in every simulation that the real datapath does exactly this: each column retires LAT_LAST_TO_RETIRE + j cycles after its group's last column, one column a cycle, with that command's place and sequence number, and the pointer follows the write with the same context. brd_term is replaced by free start, continue and stop pulses, and the staging flag is free.
 
-The wrapper watches one symbol, a free constant, so the proof holds for every symbol. It records the sequence number of the layer that last wrote the symbol, and in the cycle each APP read reaches the RAM it checks that the symbol was written by the layer before (sequence number one less) in an earlier cycle. Reads of the first layer of an attempt come from the channel buffer and are not checked. The same run checks that an iteration ends within 120 cycles of its start or continue pulse, not counting cycles in which the staging is busy, and that the model's output phases never overlap.
+The wrapper watches one symbol, a free constant, so the proof holds for every symbol. It records the sequence number of the last write of the symbol, and in the cycle each APP read reaches the RAM it checks that a read of a window holding the symbol finds it written by the layer before (sequence number one less) in an earlier cycle. Reads of layer 0 in the first iteration of an attempt come from the channel buffer and are not checked. The same run proves that a read and a write never use one APP sub-bank in one cycle.
 
-PDR did not close this proof in ten minutes, so it is a bounded check of 135 cycles from reset. An iteration takes about 120 cycles here, so an attempt started in the first cycles after reset has its whole first iteration inside the depth, and every read of its layers 1 and 2 is checked, for every start time, decision time and staging pattern that fits. The iteration bound is checked for iterations that start by cycle 14. Later iterations start from the same drained pipeline, so they repeat the interlock cases of the first, but that argument is not part of the proof, and the 8-bit sequence number wraps only after 256 layers, far beyond the depth. The brd_sched checker asserts the same hazard rule in every simulation.
+The proof is unbounded. It closes by k-induction at depth 2 with these lemmas on the state of the unit and the model:
+
+* The generator stages hold consecutive places of the walk, with the flags and the interlock target of their place, and the last command issued is the place before the head.
+* The groups on the delay line follow the last write one by one in walk order, NB_COLS or more cycles apart, and the head's group follows the newest of them.
+* The pointer of brd_sched, new or held, is the last write, and the watched symbol carries the sequence number of the last write's layer once that layer has passed it, otherwise the one before.
+* The groups in flight are at most one layer ahead of the last write and the head at most two. While an iteration runs, the last write belongs to it or is the end of the iteration before, and between iterations the delay line is empty.
+* The retire prediction of brd_sched matches the delay line, and an extrinsic bank that is still held was taken by the group on the line EXT_BANK_HOLD - 1 - count cycles back.
+
+The lemmas compare sequence numbers only by their difference, so they hold through the wrap of the 8-bit number, and the induction covers every iteration, iteration boundary, retry attempt and new sector, not only the first. As a check that the proof can fail, the interlock with the sequence number comparison removed (the fault of design-review row R9) gives a stale layer-1 read 13 cycles after reset.
+
+The cover task shows from reset a checked layer-1 read (cycle 43), a checked read of layer 0 after an iteration boundary (cycle 125), a retry attempt (a start with the buffer of the attempt before) and the attempt of another sector (both cycle 123). To keep its search short it gives every pulse as soon as the rules allow and keeps the staging free, which can only make the events harder to reach.
+
+The proofs leave out what the model stands for. That the datapath retires as the delay line does is asserted in simulation by the brd_mem checker, not proved, and the rules on brd_term's pulses are to be proved on brd_term. The unit is reset once, at the start. The values on the APP words are not looked at, only which layer wrote a symbol last.
+
+Iteration bound
+~~~~~~~~~~~~~~~
+
+Every iteration ends within
+
+    I = NB_ROWS * (GROUPS * (NB_COLS + 1) + 1 + DRAIN) - 1
+
+cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
+
+sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles.
+
+The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
 
 Sector order
 ------------
@@ -71,9 +143,9 @@ The order from the input stream to the output stream is proved unit by unit, and
 * term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 14 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline).
 * term_bounds: the same wrapper with ``BRD_FORMAL_TERM_BOUNDS`` defined, which swaps the order assertions for those of the handshake toward brd_sched (a start only between attempts and on a buffer below 3, exactly one continue or stop after each iteration end), the attempt bounds of `Sector latency`_, and that no hard-decision beat arrives while a result is offered. It closes by k-induction at 16 steps with lemmas on the attempt (state against the handshake, iteration count, sampled registers). Together in one proof the two sets did not close in ten minutes.
 * out_order: brd_out with results offered by a free source that holds each until it is taken, free output ready, and free hard-decision, channel and APB inputs, except that no hard-decision beat arrives while a result is offered. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output, and two releases are never in consecutive cycles.
-* sched_contract: brd_sched with the retire side of sched_hazard (``formal/brd_formal_sched_env.sv`` holds the two and the brd_term handshake that term_bounds proves). It proves the rules of the decoder model on brd_sched itself (see below). PDR did not close it in ten minutes, so like sched_hazard it is a bounded check of 135 cycles from reset, which holds the whole first iteration of an attempt started in the first 14 cycles, its done pulse and the decision after it. Later iterations and a retry start from a drained pipeline, but that argument is not part of the proof. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
+* sched_contract: the wrapper of sched_hazard, which holds brd_sched, the delay-line retire side and the rules of the brd_term handshake that term_bounds proves, inside ``formal/brd_formal_sched_env.sv``. It proves the rules of the decoder model on brd_sched itself (see below). The environment derives the hard-decision beats from the delay line: column j of a group retires LAT_LAST_TO_RETIRE + j cycles after the group's last column, LAT_MEM_WRITE cycles ahead of its APP write, and two groups whose retires meet count as overlapping output phases. The proof is unbounded and closes by k-induction at 2 steps. The lemmas of sched_hazard are asserted again in it, and three more tie the wrapper's record to the unit: the iteration open in the wrapper is the one brd_sched runs and agrees with it on the first iteration, the staging is still awaited only while nothing of layer 2 has been issued in the iteration, and the count of cycles since the last beat matches the beats still on the delay line. With the staging wait removed from brd_sched the proof fails at the staging lemma. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
 
-The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order and term_bounds. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats of layers 0 to 2 with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free. sched_contract checks each of these rules as an assertion on brd_sched, with the retire of the retire model as the hard-decision beat, which is where brd_vnu puts it (``vnu_hd_valid`` comes with the APP write of the retire). The contract proof found that the model had held the done pulse back one cycle too long (five cycles after the last beat where brd_sched can give it after four), which left the earliest done pulse out of term_order. The model now allows it, and both brd_term proofs pass with it.
+The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order and term_bounds. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats of layers 0 to 2 with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free. sched_contract checks each of these rules as an assertion on brd_sched, with the retire that the environment derives from the delay line of the retire model as the hard-decision beat, which is where brd_vnu puts it (``vnu_hd_valid`` comes with the retire, LAT_MEM_WRITE cycles ahead of its APP write). The contract proof found that the model had held the done pulse back one cycle too long (five cycles after the last beat where brd_sched can give it after four), which left the earliest done pulse out of term_order. The model now allows it, and both brd_term proofs pass with it.
 
 The environment numbers the sectors it sends with the tag of their first beat. In each proof the tag is free and the wrapper keeps its own record of the tags its unit was given, so each proof shows that the n-th sector out of its unit carries the tag of the n-th sector in, for every choice of tags. Chained through ingest_order, term_order and out_order, the n-th status beat carries the tag of the n-th sector sent, and a numbering is one choice of tags, so a sector lost, repeated or swapped anywhere between the input and its status gives a status beat with the wrong number. Tags are compared on bit 0 only. No unit reads a tag, and every tag bit takes the path of bit 0 (a register copy at the first beat, at the report, at the result and in the status beat), so a free bit 0 is enough. The syndrome counts of brd_term (``select_count`` and ``work_count``) and the data beat of brd_out are cut points, free in every cycle, so converged, failed and not-decoded sectors all occur.
 
@@ -105,8 +177,8 @@ part                                                bound  proved by
 ==================================================  =====  ========================================
 sector report to its take, brd_term free            11     term_order ``a_lemma_done`` (the load
                                                            pipeline is exactly 10 stages)
-start or continue pulse to iteration end, in        I=120  sched_hazard ``a_iteration_bound``
-cycles with the staging free                               (first iteration only)
+start or continue pulse to iteration end, in        I=134  sched_bound ``a_iteration_bound``
+cycles with the staging free                               (every iteration)
 iteration end to the continue or stop decision      S=12   term_bounds ``a_settle_bound``
 iterations of an attempt, against the limit         L, R   term_bounds ``a_iteration_limit``
 sampled at the take
@@ -120,7 +192,7 @@ result offer, the final stop, to its status beat    X=16   out_order ``a_offer_t
 status beat to the release of its buffer            1      out_order ``a_release_after_status``
 ==================================================  =====  ========================================
 
-Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free. Until it is proved for every iteration we use its present proven value, 120 cycles for the first iteration at the formal configuration. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
+Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free, 134 cycles at the formal configuration as `Iteration bound`_ gives it. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
 
 brd_term takes a sector one cycle after its result register is empty and the sector is loaded, starts it a cycle later, and offers the result in the cycle of the final stop, so a sector holds brd_term from its take to the next take for at most
 
@@ -130,21 +202,21 @@ and its buffer is released at most (L + R) * (I + S) + G + X + 3 cycles after it
 
     B = 3 * (L + R) * (I + S) + 3 * G + 2 * W + X + 20 cycles.
 
-At the formal configuration I + S = 132, and 3 * G + 2 * W + X + 20 = 58:
+At the formal configuration I + S = 146, and 3 * G + 2 * W + X + 20 = 58:
 
 ================================  ===========================  ===================================
 registers                         one sector, report to        worst sector, report to release (B)
                                   release
 ================================  ===========================  ===================================
-L = 20, no retry                  2,672                        7,978
-L = 20, retry with R = 20         5,312                        15,898
-L = 31, no retry                  4,124                        12,334
-L = 31, retry with R = 31         8,216                        24,610
+L = 20, no retry                  2,952                        8,818
+L = 20, retry with R = 20         5,872                        17,578
+L = 31, no retry                  4,558                        13,636
+L = 31, retry with R = 31         9,084                        27,214
 ================================  ===========================  ===================================
 
-A single sector's figure is (L + R) * (I + S) + G + X + 14 cycles. The parts are proved at the formal configuration only, and I only for the first iteration of an attempt started in the first 14 cycles after reset, so the bound is complete only once the iteration bound holds for every iteration. The decoder model of term_bounds ends an iteration at a free time, so S, the limits and the retry hold whatever I is. The figures take the output as never held. Output back-pressure and input idles add their own cycles.
+A single sector's figure is (L + R) * (I + S) + G + X + 14 cycles. The parts are proved at the formal configuration only. There I holds for every iteration, first or later, in any attempt and sector, by sched_bound and the two steps of its argument that are not proved (a staging hold longer than DRAIN + 3 cycles, and the start at sequence number 0 and extrinsic bank 0). At other configurations I is argued, not proved. The decoder model of term_bounds ends an iteration at a free time, so S, the limits and the retry hold whatever I is. The figures take the output as never held. Output back-pressure and input idles add their own cycles.
 
-The testbench watchdog (``sector_budget`` in ``dv/tb/brd_tb.sv``) gives every queued sector its share C of this bound at the configuration under test, with I = NB_ROWS * (GROUPS * NB_COLS + ROUND_TRIP + 1), which is 120 at the formal configuration, and with W and G scaled by the output beats (BEATS_OUT + 8 and BEATS_OUT + 1). Its load and unload are stretched by the test's input idle and output stall rates, and 2,000 cycles a sector leave room for the gaps between test phases. The watchdog fails the test when it fires. This formula for I and the scaling of W and G with BEATS_OUT are not proved at other configurations. The brd_out checker asserts the scaled W, G and X whenever the output was not held, so every test with an unheld output checks them.
+The testbench watchdog (``sector_budget`` in ``dv/tb/brd_tb.sv``) gives every queued sector its share C of this bound at the configuration under test, with I from the formula of `Iteration bound`_ (134 at the formal configuration, 1,949 at the default), and with W and G scaled by the output beats (BEATS_OUT + 8 and BEATS_OUT + 1). Its load and unload are stretched by the test's input idle and output stall rates, and 2,000 cycles a sector leave room for the gaps between test phases. The watchdog fails the test when it fires. This formula for I and the scaling of W and G with BEATS_OUT are not proved at other configurations. The brd_out checker asserts the scaled W, G and X whenever the output was not held, so every test with an unheld output checks them.
 
 Assumptions and cut points
 --------------------------
@@ -188,9 +260,13 @@ The inputs that no rule constrains are free: tags, length errors, registers, res
 
 The retire side of sched_hazard and sched_contract (``formal/brd_formal_retire_model.sv``) stands in for brd_mem, brd_vnu and brd_cnu between a command and its retire, APP write and retire pointer. It follows the fixed latencies of :doc:`units`, which the brd_vnu, brd_cnu and brd_mem checkers assert in every simulation, but no proof shows that those units keep them. That is the one boundary of the order and latency proofs that is left to simulation.
 
-Every proof starts from reset and sees no later reset, so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
+The retire side rules, as the hazard and bound proofs state them, are: column j of a group is written LAT_LAST_TO_WRITE + j cycles after the group's last column is on ``sched_cmd``; the retire pointer shows each write one cycle later with the command's sequence number, layer and group; and an APP read reaches the RAM LAT_CMD_TO_RAM cycles after its command and sees every write of an earlier cycle. sched_bound starts from any state that the lemmas of sched_hazard allow, under the same rules. sched_hazard leaves the staging flag free in every cycle, so it assumes nothing of brd_out.
+
+The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the lemmas of vnu_compare and vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.
+
+Every proof but sched_bound and sched_shift starts from reset and sees no later reset (those two start from any state their assumptions allow), so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 
 Simulation counterparts
 -----------------------
 
-The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration: the list head, order, distinct deviations, range and a fill at or above the last value in the brd_vnu checker, the layer hazard and the sub-bank rule in the brd_sched checker, result order and the result handshake in the brd_term checker, and the status order, data beat count and release in the brd_out checker. The exact fill rule, the iteration, decision and output bounds, and the tags and length errors of the input framing are not asserted in the checkers.
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.

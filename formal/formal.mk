@@ -12,14 +12,19 @@ FORMAL_JOBS ?= 2
 # limit is undecided, and undecided is a failure.
 FORMAL_PROOFS ?= \
   vnu_list:300 \
+  vnu_compare:300 \
   vnu_rank:300 \
-  vnu_order:120 \
+  vnu_key:600 \
+  vnu_order:300 \
+  cnu_gen:400 \
   sched_hazard:600 \
+  sched_bound:900 \
+  sched_shift:120 \
   ingest_order:300 \
   term_order:600 \
   term_bounds:300 \
   out_order:300 \
-  sched_contract:900
+  sched_contract:300
 
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))

@@ -63,6 +63,12 @@ module brd_vnu_checker
     return int'(list.fill) <= MSG_MAX;
   endfunction
 
+  function automatic msg_t fill_of(input v2c_t list, input msg_t offset);
+    int sum;
+    sum = int'(list.entry[N_M-1].value) + int'(offset);
+    return (sum > MSG_MAX) ? msg_t'(MSG_MAX) : msg_t'(sum);
+  endfunction
+
   function automatic bit list_has_tie(input v2c_t list);
     for (int slot = 1; slot < N_M - 1; slot++) begin
       if (list.entry[slot].value == list.entry[slot+1].value) begin
@@ -185,9 +191,10 @@ module brd_vnu_checker
         vnu_cnu_list[lane]
     ));
 
+    // The fill leaves the last stage one cycle after the offset is read
     a_list_fill :
     assert property (@(posedge clk) disable iff (in_reset)
-        vnu_cnu_valid |-> vnu_cnu_list[lane].fill >= vnu_cnu_list[lane].entry[N_M-1].value);
+        vnu_cnu_valid |-> vnu_cnu_list[lane].fill == fill_of(vnu_cnu_list[lane], $past(offset_q)));
 
     c_boundary_tie :
     cover property (@(posedge clk) disable iff (in_reset) ext_write_valid && boundary_tie(
@@ -199,13 +206,49 @@ module brd_vnu_checker
         vnu_cnu_list[lane]
     ));
 
-    // The fill leaves the last stage one cycle after the offset is read
     c_fill_saturated :
     cover property (@(posedge clk) disable iff (in_reset)
         vnu_cnu_valid && vnu_cnu_list[lane].fill == msg_t'(MSG_MAX) &&
         int'(vnu_cnu_list[lane].entry[N_M-1].value) + int'($past(
         offset_q
     )) > MSG_MAX);
+  end
+
+  // Cover points
+  // A tie at the truncation boundary where keeping the lower field element
+  // keeps the higher deviation, the case of design-review row R6
+  function automatic bit boundary_tie_against_deviation(input app_word_t extrinsic);
+    int value[Q];
+    int rank[Q];
+    int hd;
+    bit found;
+    for (int x = 0; x < Q; x++) begin
+      value[x] = (int'(extrinsic[x]) > MSG_MAX) ? MSG_MAX : int'(extrinsic[x]);
+    end
+    hd = 0;
+    for (int x = 0; x < Q; x++) begin
+      rank[x] = 0;
+      for (int other = 0; other < Q; other++) begin
+        if (value[other] < value[x] || (value[other] == value[x] && other < x)) rank[x]++;
+      end
+      if (rank[x] == 0) hd = x;
+    end
+    found = 1'b0;
+    for (int kept = 0; kept < Q; kept++) begin
+      for (int dropped = 0; dropped < Q; dropped++) begin
+        if (rank[kept] < N_M && rank[dropped] >= N_M && value[kept] == value[dropped] &&
+            (kept ^ hd) > (dropped ^ hd)) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  for (genvar lane = 0; lane < P; lane++) begin : gen_cover_lane
+    c_boundary_field_order :
+    cover property (@(posedge clk) disable iff (in_reset)
+        ext_write_valid && boundary_tie_against_deviation(ext_write_data[lane].t));
   end
 
 endmodule
