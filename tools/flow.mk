@@ -225,30 +225,18 @@ rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
 [ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }
 endef
 
-# Stage times, router DRC, open nets and the worst setup and hold endpoints
-# at each corner of one layout. Fails on a DRC violation, an open net or a
-# violated check, and when any of these figures is missing.
-# $(1) work folder
+# Figures of one layout against the sign-off conditions: stage times, router
+# DRC and antenna counts, open nets, ports without a min or max delay, and the
+# worst setup, hold, recovery and removal slack at each corner. A missing log,
+# a missing figure or one that is not a number fails like a violation.
+# $(1) work folder, $(2) corners
+LAYOUT_SUMMARY_SCRIPT := tools/layout_summary.awk
+
+layout_logs = $(1)/flow.log $(addprefix $(1)/logs/asap7/$(TOP)/base/,5_2_route.log 6_report.log)
+
 define layout_summary
-logs=$(1)/logs/asap7/$(TOP)/base; \
-[ -f $$logs/6_report.log ] && [ -f $$logs/5_2_route.log ] || { echo "no final report in $$logs"; exit 1; }; \
-awk '/^Log +Elapsed/ { block = ""; next } { block = block $$0 "\n" } /^Total +[0-9]+ +[0-9]+ *$$/ { printf "%s", block; exit }' $(1)/flow.log; \
-drc=$$(grep -h 'DRT-0199' $$logs/5_2_route.log | tail -n 1 | grep -oE '[0-9]+\.?$$' | tr -d .); \
-open=$$(grep -h '^signoff nets' $$logs/6_report.log | awk '{ print $$NF }'); \
-echo "router DRC violations $${drc:-missing}"; \
-grep -h 'ANT-000[12]' $$logs/5_2_route.log | tail -n 2; \
-grep -h '^signoff nets' $$logs/6_report.log; \
-awk '/^signoff corner/ { signoff = 1; print; next } \
-  !signoff { next } \
-  /^(max_delay\/setup|min_delay\/hold) group/ { group = $$NF; take = 0; next } \
-  /^-+$$/ { take = 1; next } \
-  take && NF { print "  worst of " group ": " $$0; take = 0 }' $$logs/6_report.log; \
-violated=$$(sed -n '/^signoff corner/,$$p' $$logs/6_report.log | grep -c 'VIOLATED'); \
-corners=$$(grep -c '^signoff corner' $$logs/6_report.log); \
-if [ "$$drc" != 0 ] || [ "$$open" != 0 ] || [ $$corners -lt 4 ] || [ $$violated -ne 0 ]; then \
-  echo "layout not clean: DRC $${drc:-missing}, open nets $${open:-missing}, $$corners corner reports, $$violated violated endpoints listed"; exit 1; \
-fi; \
-echo "layout clean"
+$(call need_files,$(call layout_logs,$(1)))
+awk -v corners='$(2)' -f $(LAYOUT_SUMMARY_SCRIPT) $(call layout_logs,$(1))
 endef
 
 # ---------------------------------------------------------------------------
