@@ -106,6 +106,7 @@ help:
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
 	echo "make synth-report    figures of the last synthesis"
 	echo "make pnr             synthesis and layout of Z = 32, P = 8 at both corners"
+	echo "make pnr-report      figures of the last make pnr, checked again"
 	echo "make equiv-routed    equivalence of the routed netlist of make pnr with the RTL"
 	echo "make mutants         every row of the mutant table against its test"
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"

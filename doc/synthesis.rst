@@ -179,4 +179,4 @@ While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the e
 What was run
 ------------
 
-The figures above come from seven ``make synth`` runs and two ``make pnr`` runs. The first synthesis and both layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The layout figures are those of the second layout run, and the layout has not been repeated on the shipped RTL. The equivalence of the synthesized and routed netlists with the RTL and a simulation of the routed netlist from unknown values have not been run yet.
+The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships, with the ports on a virtual clock. The fourth was stopped at clock tree synthesis, when the router reported that its flow variable for that clock had no effect, and the fifth during detailed routing. The layout figures are those of the third and fifth runs. The equivalence checks and gate-level runs are given in the section before this one. The routed netlist has not been simulated.
