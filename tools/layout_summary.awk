@@ -29,6 +29,15 @@ BEGIN {
     need(corner_list[c] " hold slack", "not negative")
     need(corner_list[c] " recovery slack", "not negative")
     need(corner_list[c] " removal slack", "not negative")
+    need(corner_list[c] " port clock latency", "as set")
+    need(corner_list[c] " tree latency, earliest", "any")
+    need(corner_list[c] " tree latency, latest", "any")
+    need(corner_list[c] " tree skew", "any")
+  }
+  if (!is_number(port_latency)) {
+    print "no port clock latency given to compare with"
+    no_corners = 1
+    exit 1
   }
   need("cell area", "any")
   need("layout run time", "any")
@@ -96,6 +105,29 @@ FILENAME == report_log && /^signoff slack / {
   endpoint[name] = "  " $6
 }
 
+# Every search of the port clock must have used the latency that was set
+FILENAME == report_log && /^signoff port_latency / {
+  name = $3 " port clock latency"
+  unit[name] = " ps"
+  if (!(name in figure) || figure[name] == $6) {
+    figure[name] = $6
+  } else {
+    figure[name] = "differing"
+  }
+  if (is_number($6) && $6 + 0 != port_latency + 0) {
+    mismatch[name] = 1
+  }
+}
+
+FILENAME == report_log && /^signoff tree / {
+  figure[$3 " tree latency, earliest"] = $5
+  figure[$3 " tree latency, latest"] = $6
+  figure[$3 " tree skew"] = $8
+  unit[$3 " tree latency, earliest"] = " ps"
+  unit[$3 " tree latency, latest"] = " ps"
+  unit[$3 " tree skew"] = " ps"
+}
+
 FILENAME == report_log && /^Design area / {
   figure["cell area"] = $3
   unit["cell area"] = " um2"
@@ -115,6 +147,8 @@ END {
       verdict = "  FAILED"
     } else if (conditions[name] == "not negative" && figure[name] ~ /^-/) {
       verdict = "  FAILED"
+    } else if (conditions[name] == "as set" && (name in mismatch)) {
+      verdict = "  FAILED, set " port_latency " ps"
     } else {
       verdict = ""
     }
