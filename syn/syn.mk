@@ -20,8 +20,8 @@ pnr:
 	$(call need_files,$(PNR_LISTS) $(SYN_SDC) $(PNR_CONFIG) $(PNR_SDC))
 	$(call synth_run,$(TOP),$(PNR_LISTS),$(SYN_SDC),$(PNR_DIR)/syn)
 	$(call layout_run,$(PNR_CONFIG),$(PNR_DIR)/syn/out/net.v,$(PNR_SDC),$(PNR_DIR),$(PNR_TARGET))
-	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS))
+	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS),$(PNR_SDC))
 
 # Figures of the last make pnr, checked against the sign-off conditions
 pnr-report:
-	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS))
+	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS),$(PNR_SDC))

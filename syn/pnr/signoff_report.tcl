@@ -48,6 +48,53 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Latency of the port clock as the timer used it
+# The capture edge of an output and the launch edge of an input show it as
+# the network delay of the ideal virtual clock, at each corner and search.
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    foreach side {output input} {
+      if {$side eq "output"} {
+        set port [lindex [all_outputs] 0]
+        set command [list report_checks -to $port -path_delay $delay -corner $corner -format full_clock_expanded]
+      } else {
+        set port [lindex [all_inputs -no_clocks] 0]
+        set command [list report_checks -from $port -path_delay $delay -corner $corner -format full_clock_expanded]
+      }
+      sta::with_output_to_variable report {eval $command}
+      set latency none
+      foreach line [split $report "\n"] {
+        if {[regexp {^\s*[-0-9.]+\s+[-0-9.]+\s+clock network delay \(ideal\)} $line]} {
+          set latency [lindex $line 0]
+        }
+      }
+      puts "signoff port_latency $corner $delay $side $latency"
+    }
+  }
+}
+
+# Insertion delay and skew of the tree at each corner
+foreach corner $::env(CORNERS) {
+  sta::with_output_to_variable report {report_clock_latency -clock clk -corner $corner}
+  set latency_min none
+  set latency_max none
+  set skew none
+  foreach line [split $report "\n"] {
+    if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> low high]} {
+      set latency_min $low
+      set latency_max $high
+    }
+    if {[regexp {^\s*([-0-9.]+)\s+skew\s*$} $line -> value]} {
+      set skew $value
+    }
+    if {[regexp {^fall} $line]} {
+      break
+    }
+  }
+  puts "signoff tree $corner latency $latency_min $latency_max skew $skew"
+}
+report_clock_skew -clock clk
+
 # Ports without a minimum or a maximum delay
 # Each finding of the check is one line of its report, so any line at all
 # counts against the ports, whatever its wording. The check runs after the
