@@ -36,8 +36,6 @@ module brd_det_top
     output logic                                 apb_pslverr
 );
 
-  localparam int ENGINE_W = (E > 1) ? $clog2(E) : 1;
-
   // Elaboration checks
   if (SAMPLE_W < 6 || SAMPLE_W > 8) begin : gen_sample_w
     $error("SAMPLE_W %0d outside 6 to 8", SAMPLE_W);
