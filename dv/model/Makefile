@@ -14,10 +14,12 @@ OBJECTS := $(SOURCES:src/%.c=$(BUILD)/%.o)
 
 .PHONY: all check clean
 
-all: $(BUILD)/brd_model $(BUILD)/brd_selftest $(BUILD)/libbrd_model.a $(BUILD)/libbrd_model.so
+all: $(BUILD)/brd_model $(BUILD)/brd_selftest $(BUILD)/brd_det_model $(BUILD)/brd_det_selftest \
+  $(BUILD)/libbrd_model.a $(BUILD)/libbrd_model.so
 
-check: $(BUILD)/brd_selftest
+check: $(BUILD)/brd_selftest $(BUILD)/brd_det_selftest
 	$(BUILD)/brd_selftest $(CFG_DIR)
+	$(BUILD)/brd_det_selftest
 
 $(BUILD):
 	mkdir -p $@
@@ -37,6 +39,12 @@ $(BUILD)/brd_model: main.c $(BUILD)/libbrd_model.a $(HEADERS)
 
 $(BUILD)/brd_selftest: selftest.c $(BUILD)/libbrd_model.a $(HEADERS)
 	$(CC) $(CFLAGS) selftest.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
+
+$(BUILD)/brd_det_model: det_main.c $(BUILD)/libbrd_model.a $(HEADERS)
+	$(CC) $(CFLAGS) det_main.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
+
+$(BUILD)/brd_det_selftest: det_selftest.c $(BUILD)/libbrd_model.a $(HEADERS)
+	$(CC) $(CFLAGS) det_selftest.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
 
 clean:
 	rm -rf $(BUILD)
