@@ -115,6 +115,9 @@ help:
 	echo "make perf            200-sector cycle and throughput runs of the default build"
 	echo "make formal          every proof of formal/ at the formal configuration"
 	echo "make gls             netlist of Z = 32, P = 8 through a top-level test and from unknown values"
+	echo "make det-lint        Verilator and slang on the detector's shipped build"
+	echo "make det-elab        synthesis read of the detector (latches, loops, drivers)"
+	echo "make det-vunit-build TB=bench FLIST=list.f, then det-vunit-run SEED=n   detector unit bench in Verilator"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -259,6 +262,8 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 09-tools "tools-check" "$(RUN_MAKE) tools-check" "" 60; \
   item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
   item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
+  item 14-det-lint "detector lint" "$(RUN_MAKE) det-lint" "" $$build_limit; \
+  item 15-det-elab "detector elab" "$(RUN_MAKE) det-elab" "" $$build_limit; \
   item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 ));) \
@@ -294,12 +299,16 @@ fi; \
 for cfg in $$(tr ' ' '\n' <<< "$$cfgs" | sort -u); do \
   item 00-build-$$cfg "build $$cfg" "$(RUN_MAKE) sim-build CFG=$$cfg" "" $$build_limit; \
 done; \
-if [ -f $(UNIT_TESTS) ]; then \
-  number=0; \
+number=0; \
+for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS); do \
+  if [ ! -f $$unit_list ]; then \
+    item 18-unit-list-$$(basename $$unit_list .list) "unit test list $$unit_list" "echo missing file $$unit_list; exit 1" "" 10; \
+    continue; \
+  fi; \
   while read -r bench list seed plusargs; do \
     number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
     item 01-build-unit-$$bench-$$(basename $$list .f) "build unit $$bench $$list" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
-    item 20-unit-$$tag "unit $$bench $$seed$${plusargs:+ $$plusargs}" \
+    item 20-unit-$$tag "unit $$bench $$(basename $$list .f) $$seed$${plusargs:+ $$plusargs}" \
       "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
     if [[ " $(ITEM_GROUPS) " != *" static "* && " $(COVERAGE_UNIT_LISTS) " == *" $$list "* ]]; then \
       item 02-build-vunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
@@ -307,10 +316,14 @@ if [ -f $(UNIT_TESTS) ]; then \
       item 21-vunit-$$tag "Verilator unit $$bench $$seed$${plusargs:+ $$plusargs}" \
         "$(RUN_MAKE) coverage-unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
     fi; \
-  done < <(clean_list $(UNIT_TESTS)); \
-else \
-  item 18-unit-list "unit test list" "echo missing file $(UNIT_TESTS); exit 1" "" 10; \
-fi; \
+    if [[ " $(DET_VERILATOR_LISTS) " == *" $$list "* ]]; then \
+      item 02-build-dvunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
+        "$(RUN_MAKE) det-vunit-build TB=$$bench FLIST=$$list" "" $$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
+      item 21-dvunit-$$tag "Verilator unit $$bench $$(basename $$list .f) $$seed$${plusargs:+ $$plusargs}" \
+        "$(RUN_MAKE) det-vunit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+    fi; \
+  done < <(clean_list $$unit_list); \
+done; \
 if [ -f $(MUTANT_TABLE) ]; then \
   while IFS=$$'\t' read -r id unit rest; do \
     case "$$id" in ''|id|\#*) continue;; esac; \
@@ -396,3 +409,6 @@ include formal/formal.mk
 
 # Equivalence and gate-level runs of the netlists
 include dv/gls/gls.mk
+
+# Detector lint, elaboration and Verilator unit runs
+include dv/det/det.mk
