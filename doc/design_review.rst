@@ -63,3 +63,30 @@ R15    Sectors alternating four and two iterations (three on       target miss  
 =====  ==========================================================  ==============  ==============================================  ==================================================
 
 R15 came from a second reading of the plan against the requirements, after the RTL had started. It changes the channel memory from two buffers to three (NUM_CH_BUF in ``rtl/brd_pkg.sv``).
+
+Detector
+--------
+
+The detector's plan was reviewed the same way before its RTL, by a reviewer who had only the requirements, the decoder's plan and the detector's plan. The rows below are the faults found, each fixed in the plan. The tests named are those of ``dv/tests/det_top.list``, and the checkers are those of ``dv/det/checkers``.
+
+=====  ==========================================================  ==============  ==============================================  ==================================================
+row    failing case                                                severity        fix                                             covered by
+=====  ==========================================================  ==============  ==============================================  ==================================================
+D1     Three sample slots, and a forward pass that starts only on  target miss     Two sample slots per engine. The forward unit   ``perf`` (latency at most 600 cycles, 472
+       a full slot: the input runs a window period ahead, and the                  starts on the first core beat of its window     measured) and the one-beat sector after a full
+       last window of every full sector waits for the forward                      and follows the slicer's write pointer.         sector in ``framing``.
+       pass of window 181 before its own, so its last output beat
+       leaves about 645 cycles after the last input beat.
+D2     Sector S uses bank 0, a one-beat sector S+1 uses bank 1     data            A count of windows in flight for each bank.     ``commit_one_beat`` and ``commit_first_beat``,
+       after a commit, and a second commit at the first beat of    corruption      The shadow is copied into the idle bank only    bit-exact with the bank of every sector predicted
+       S+2 overwrites bank 0 while the last windows of S still                     when its count is zero, the commit stays        from the ports, and the brd_det_regs checker
+       read it.                                                                    pending until then, and shadow writes while     assertion that a bank is never written while its
+                                                                                   pending get PSLVERR.                            count is nonzero.
+D3     The modulo compare was sized for the spread of the state    wrong result    2^(PM_W - 1) exceeds the state spread plus the  The ``det_acs_bound`` proof of :doc:`formal`,
+       metrics (PM_W = 11), but it compares candidates, which                      largest branch metric, 5 BM_MAX = 1,275 below   the brd_det_acs checker assertions on every
+       differ by up to 1,275, read as -773, so the worse one                       2,048 at PM_W = 12. The bias is added before    compare, and ``saturated``, a sector with a long
+       survives.                                                                   the saturation so that the bound holds.         stretch of rail samples, bit-exact.
+D4     GAIN and GAIN_SHIFT were live registers, so a change in     wrong result    GAIN and GAIN_SHIFT belong to the committed     ``gain_change``, a gain change by commit in mid-
+       mid-sector gave one codeword two scales, split inside                       parameter set and follow each window's bank     traffic, bit-exact.
+       eight windows at once.                                                      bit.
+=====  ==========================================================  ==============  ==============================================  ==================================================

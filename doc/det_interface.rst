@@ -82,7 +82,7 @@ These rules define the output bit for bit. Every quantity is an integer.
 
 Trellis. Bit i of a symbol value v is written bit 4m + i, so the first bit written is the least significant. The state before bit k is s = b(k-1) * 8 + b(k-2) * 4 + b(k-3) * 2 + b(k-4), and bit b(k) leads to the state b(k) * 8 + floor(s / 2). The branch of bit k from state s is the pattern p = b(k) * 16 + s, and its predictor set is c = floor(p / 4), the bits b(k), b(k-1) and b(k-2). The state at boundary 4m + 4 is the value of symbol m.
 
-Branch metric. Samples before the first of a sector count as zero, y(k) = 0 for k < 0. For set c, F(c, k) = q(c, 0) * y(k) + q(c, 1) * y(k-1) + q(c, 2) * y(k-2), with signed 8-bit coefficients q. With the signed 16-bit mean M(p) and the unsigned 8-bit bias B(c) of the branch's set, D = |F(c, k) - M(p)| is limited to DMAX = 1,024 (the smallest value whose square shifted by BM_SHIFT exceeds BM_MAX), and BM(p, k) = min(BM_MAX, floor(D * D / 2^BM_SHIFT) + B(c)).
+Branch metric. Samples before the first of a sector count as zero, y(k) = 0 for k < 0. For set c, F(c, k) = q(c, 0) * y(k) + q(c, 1) * y(k-1) + q(c, 2) * y(k-2), with signed 8-bit coefficients q. With the signed 16-bit mean M(p) and the unsigned 8-bit bias B(c) of the branch's set, D, the magnitude of F(c, k) - M(p), is limited to DMAX = 1,024 (the smallest value whose square shifted by BM_SHIFT exceeds BM_MAX), and BM(p, k) = min(BM_MAX, floor(D * D / 2^BM_SHIFT) + B(c)).
 
 Recursions. Path metrics are PM_W-bit values that wrap. Metric a is better than metric b when (a - b) mod 2^PM_W, read as a PM_W-bit two's complement number, is negative, and either may be kept when they are equal. The forward recursion gives each state s' = b * 8 + t (t from 0 to 7) the better of alpha(s) + BM(b * 16 + s, k) over its two predecessors s = 2t and s = 2t + 1, all modulo 2^PM_W. The backward recursion gives each state s the better of BM(b * 16 + s, k) + beta(b * 8 + floor(s / 2)) over b = 0 and 1. A recursion that starts with all states equal gives the same output whatever the start value, so the model starts at zero.
 
@@ -104,8 +104,8 @@ The registers are 32 bits wide at word addresses. ``apb_pready`` is high outside
 offset         name                access  reset       fields
 =============  ==================  ======  ==========  ===================================================================
 0x000          ID                  RO      0x42445431  block identifier
-0x004          CTRL                WO      0x0         bit 0 COMMIT, bit 1 CLEAR (write 1 to act), reads 0, other bits must be 0
-0x008          STATUS              RO      0x0         bit 0 commit pending, bit 1 active bank, bit 2 sector open, bits 15:8 windows in flight on bank 0, bits 23:16 on bank 1, other bits 0
+0x004          CTRL                WO      0x0         bit 0 COMMIT, bit 1 CLEAR (write 1 to act), reads 0 without error, other bits must be 0
+0x008          STATUS              RO      0x0         bit 0 commit pending, bit 1 active bank, bit 2 sector open (from the cycle after a sector's first beat is accepted to the cycle its last beat is accepted), bits 15:8 windows in flight on bank 0, bits 23:16 on bank 1, other bits 0
 0x00C          GAIN                RW      0x001       bits 7:0 GAIN, bits 11:8 GAIN_SHIFT, other bits must be 0
 0x010          SECTOR_COUNT        RO      0           sectors whose last input beat was accepted
 0x014          LENGTH_ERROR_COUNT  RO      0           of those, the sectors with a length error
@@ -124,14 +124,14 @@ Parameter banks
 
 The detector holds two active banks besides the shadow. Each sector uses one bank for all its windows, the bank that is active in the cycle its first beat is accepted. A window is in flight from the cycle its first core beat is accepted (beat jW/8 of its sector) to the cycle its last output beat is accepted, and STATUS shows the count of each bank.
 
-A COMMIT write whose access phase is cycle t makes the commit pending from cycle t + 1. In every cycle t' in which the commit is pending and the idle bank (the one not active) has no window in flight, the shadow is copied into the idle bank at the end of t', that bank becomes active from t' + 1, and the commit is no longer pending from t' + 1. A first beat accepted in t' takes the bank that was active in t', so the copy serves the first sector whose first beat is accepted after it. The counts are registers: the count of a bank in cycle t' holds every window that opened before t' and whose last output beat was accepted before t'. A bank is never written while it has a window in flight.
+A COMMIT write whose access phase is cycle t makes the commit pending from cycle t + 1. In every cycle t' in which the commit is pending and the idle bank (the one not active) has no window in flight, the shadow is copied into the idle bank at the end of t', that bank becomes active from t' + 1, and the commit is no longer pending from t' + 1. A first beat accepted in t' takes the bank that was active in t', so the copy serves the first sector whose first beat is accepted after it. The counts are registers: the count of a bank in cycle t' holds every window that opened before t' and whose last output beat was not accepted before t'. A bank is never written while it has a window in flight.
 
 The outcomes of accesses that meet:
 
 =============================================================  ===============================================================
 case                                                           outcome
 =============================================================  ===============================================================
-COMMIT in the cycle a first beat is accepted                   the sector takes the bank active before the copy
+COMMIT access in the cycle a first beat is accepted            the sector takes the bank active before the copy
 COMMIT while one is pending                                    PSLVERR, no effect
 write of GAIN, SET or MEAN while pending                       PSLVERR, no effect, reads return the shadow unchanged
 read of GAIN, SET or MEAN while pending                        the shadow, no error
@@ -139,12 +139,14 @@ two commits around a one-beat sector                           each copy waits u
 copy in the cycle the last window of the idle bank leaves      no copy in that cycle, the count is zero from the next
 CLEAR in the cycle a sector is counted                         the counter holds 1 after the clear
 COMMIT and CLEAR in one write, not pending                     both act
+write whose setup cycle sees the commit pending                refused with PSLVERR, even if the copy ends that cycle
+window opening on a bank while the other bank is being copied  cannot happen, the open sector keeps its bank's count above zero
 =============================================================  ===============================================================
 
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. Reset aborts every sector in flight, discards every sample and output slot, and returns the shadow, both banks, the registers and the counters to their reset values. Both banks reset to the shadow's reset values. While the block is in reset ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. From the first cycle after reset every port works: an input beat can be accepted and an APB access completes.
+``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. Reset aborts every sector in flight, discards every sample and output slot, and returns the shadow, both banks, the registers and the counters to their reset values. Both banks reset to the shadow's reset values. While the block is in reset ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low, so an APB access that meets a reset is held until it ends and is then answered from the reset state. From the first cycle after reset every port works: an input beat can be accepted and an APB access completes.
 
 Throughput and latency
 ----------------------
