@@ -500,7 +500,7 @@ The other z32_p8 runs took 3 to 81 CPU-seconds, the z16_p16 runs 11 and 21, and 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage/exclusions.txt`` holds one rule a line: a file, the lines (a range, a pattern on the first line of a point, or a function by name, optionally one arm only) and the reason. Only code that no run can reach is excluded. The 112 excluded points fall into four groups:
+``dv/coverage/exclusions.txt`` holds one rule a line: a file, the lines (a range, a pattern on the first line of a point, or a function by name, optionally one arm only) and the reason. Only code that no run can reach is excluded, with one exception marked ``~reset`` and described below. The 113 excluded points fall into five groups:
 
 =====================================================  ======  ===========================================================================
 group                                                  points  why no run reaches it
@@ -510,10 +510,13 @@ brd_cnu, brd_sched, brd_term and brd_out
 ``default`` of three full case statements              3       two four-state machines on two bits, and a write decode whose enable
                                                                already requires one of the listed registers
 guarded read of the flop RAMs of brd_ram_sp            1       every user addresses words below the RAM's depth
+guarded read of the staging of brd_out                 1       reached only at the first edge of a random start, before the reset is seen
 saturation in brd_in, partial last beat in brd_out     2       reachable only at W_M = 5, or where K is not a multiple of 16 symbols
 =====================================================  ======  ===========================================================================
 
-The staging of brd_out has a guarded read of the same kind, which was excluded until the default build was measured. In the default ``mixed`` run (seed 5) its out-of-range arm was taken in one cycle, in all 16 banks, and the test passed. We have not found the cause, and the arm is now counted as any other. The report fails when an excluded point is hit.
+The staging of brd_out has a guarded read of the same kind. Outside reset its address comes from the beat counter, which stops at BEATS_OUT - 1 = STG_DEPTH - 1, and the brd_out checker asserts that every staging read outside reset lies below STG_DEPTH (``staging_read_in_range``). The out-of-range arm is still taken once, in the default ``framing`` run (seed 7), at the first rising clock edge and in all 16 banks. The coverage build starts every variable from a random value, and in that run the output of brd_rst_sync starts low. The testbench pulls ``rst_n`` low before the first edge, but the synchronized reset gets no falling edge, so the control flops of brd_out are reset only by the first clock edge. Until then ``out_in_rd_valid`` holds a random 1 and the read address, which has no reset, holds word 568. The read flops of the staging have no reset either and take the read, while ``read_valid_r2`` is cleared at the same edge, so the word never reaches a beat. In silicon a low reset holds the flops cleared without an edge, and this read cannot happen.
+
+The arm is excluded again, with a rule marked ``~reset``. Such a rule may be hit, and the report lists its hits instead of failing, because the point is reached only at the first edge of a random start and ``staging_read_in_range`` holds it out of every later cycle. The cycle was first reported in ``mixed`` (seed 5), but on the current sources that run starts with the synchronized reset high, sees its falling edge before the first clock edge and never takes the arm.
 
 The last two rules depend on the configuration. All three coverage configurations have W_M = 6, and K = 27 Z is a multiple of 16 at Z = 16, 32 and 304, so both still hold. They must be checked again if the coverage configurations change.
 

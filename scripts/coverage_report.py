@@ -99,6 +99,12 @@ class Exclusion:
         self.function = None
         self.first = self.last = None
         self.arm = None
+        # A point reached only in the first cycle, before an asynchronous reset
+        # that the random start left low without an edge has been seen, may be
+        # hit; its hits are listed, and a checker assertion must cover the rest.
+        self.before_reset = text.endswith("~reset")
+        if self.before_reset:
+            text = text[:-len("~reset")]
         if "@" in text and not text.endswith("/"):
             text, _, self.arm = text.rpartition("@")
         if text.startswith("/") and text.endswith("/") and len(text) > 2:
@@ -108,7 +114,7 @@ class Exclusion:
         elif text != "*":
             first, _, last = text.partition("-")
             if not first.isdigit() or (last and not last.isdigit()):
-                sys.exit(f"{origin}: lines must be *, N, N-M, /regex/ or function:name, then @arm if wanted, "
+                sys.exit(f"{origin}: lines must be *, N, N-M, /regex/ or function:name, then @arm and ~reset if wanted, "
                          f"not {text!r}")
             self.first, self.last = int(first), int(last or first)
         self.used = 0
@@ -273,7 +279,10 @@ def main():
         if not rule.used:
             problems.append(f"{rule.origin}: exclusion matches no coverage point")
     for point, rule in excluded:
-        if point.count > 0:
+        if point.count > 0 and rule.before_reset:
+            print(f"{rule.origin}: excluded point {point.file}:{point.line} {point.comment} "
+                  f"was hit {point.count} times before reset")
+        elif point.count > 0:
             problems.append(f"{rule.origin}: excluded point {point.file}:{point.line} {point.comment} "
                             f"was hit {point.count} times")
 

@@ -25,5 +25,7 @@ bind brd_out brd_out_checker u_brd_out_checker (
     .in_out_buffer_busy    (in_out_buffer_busy),
     .out_sched_staging_free(out_sched_staging_free),
     .staging_write_s4      (u_staging.write_valid_s4),
-    .staging_lane_bank_s4  (u_staging.lane_bank_s4)
+    .staging_lane_bank_s4  (u_staging.lane_bank_s4),
+    .staging_read_valid    (u_staging.read_valid),
+    .staging_read_word     (u_staging.read_word)
 );

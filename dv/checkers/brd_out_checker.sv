@@ -29,7 +29,9 @@ module brd_out_checker
     input logic                                 out_sched_staging_free,
     // Internal state
     input logic                                 staging_write_s4,
-    input logic           [         P-1:0][3:0] staging_lane_bank_s4
+    input logic           [         P-1:0][3:0] staging_lane_bank_s4,
+    input logic                                 staging_read_valid,
+    input logic           [STG_ADDR_W-1:0]      staging_read_word
 );
 
   localparam int LAST_BEAT = BEATS_OUT - 1;
@@ -249,6 +251,16 @@ module brd_out_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) staging_write_s4 |-> !bank_clash)
   else $error("two lanes write one staging bank in one cycle");
+
+  // Staging reads within its depth
+  // STG_DEPTH is no power of two at the default, and a word past it reads as
+  // zero. Only reads in reset are left out, because read_valid_r2 is cleared
+  // there and their data never reaches a beat.
+  staging_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      staging_read_valid |-> int'(staging_read_word) < STG_DEPTH)
+  else
+    $error("staging read of word %0d, past its %0d words", $sampled(staging_read_word), STG_DEPTH);
 
   // APB responses
   assert property (@(posedge clk) !rst_n |-> !apb_pready)
