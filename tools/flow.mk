@@ -208,8 +208,12 @@ endef
 # in place of the flow's own synthesis. The netlist and SDC are written as the
 # flow's synthesis results and marked old (-o), so make runs none of the
 # flow's synthesis steps. Earlier results are removed first because of that.
+# A hook after detailed routing repairs timing on extracted wires, with the
+# router's own command for it.
 # $(1) flow config, $(2) netlist, $(3) layout SDC, $(4) work folder,
 # $(5) flow target
+LAYOUT_ROUTER_SETTINGS := POST_DETAIL_ROUTE_TCL=$(abspath tools/layout_post_route.tcl)
+
 define layout_run
 [ -n "$(ROUTER_EXE)" ] || { echo "$(ROUTER) not found"; exit 1; }
 [ -f "$(FLOW_HOME)/Makefile" ] || { echo "FLOW_HOME does not hold the stock flow"; exit 1; }
@@ -219,7 +223,7 @@ mkdir -p $$results && cp $(2) $$results/1_2_yosys.v && cp $(3) $$results/1_2_yos
 start=$$(date +%s); \
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(4) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER_EXE) \
-  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) $(LAYOUT_ROUTER_SETTINGS) \
   -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc $(5) > $(4)/flow.log 2>&1; \
 rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
 [ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }

@@ -15,6 +15,7 @@ BEGIN {
   need("signal nets", "any")
   need("open nets", "zero")
   need("router DRC violations", "zero")
+  need("final DRC violations", "zero")
   need("antenna net violations", "zero")
   need("antenna pin violations", "zero")
   need("ports", "any")
@@ -77,6 +78,10 @@ FILENAME == route_log && /ANT-000[12]/ && match($0, /Found [^ ]+ (net|pin) viola
 }
 
 # Final report
+FILENAME == report_log && /^signoff drc / {
+  figure["final DRC violations"] = $3
+}
+
 FILENAME == report_log && /^signoff nets / {
   figure["signal nets"] = $3
   figure["open nets"] = $5
