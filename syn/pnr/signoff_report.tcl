@@ -18,6 +18,15 @@ foreach net [$block getNets] {
 }
 puts "signoff nets $signal_nets open $open_nets"
 
+# Design rules of the final routes, checked again
+# Each violation of the report starts with a line of its type.
+set drc_report [file join $::env(REPORTS_DIR) signoff_drc.rpt]
+drt::check_drc -output_file $drc_report
+set stream [open $drc_report]
+set drc_count [llength [lsearch -all [split [read $stream] "\n"] "violation type:*"]]
+close $stream
+puts "signoff drc $drc_count"
+
 # Worst slack of each check at each corner
 # Recovery and removal share the late and early searches with setup and
 # hold, so every path group is searched and the check role sorts them.
