@@ -56,6 +56,9 @@ out_order       brd_out         one status beat per result, in order, after exac
 sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     k-induction, 2 steps,   95 s
                                 done pulse, hard-decision beats and staging wait, in        unbounded
                                 every iteration, attempt and sector
+det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 step,    120 s
+                (both ways)     recursion differ, modulo 2^PM_W, by at most 5 * BM_MAX,     unbounded
+                                below half the range
 ==============  ==============  ==========================================================  ======================  =========
 
 The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running. sby runs the tasks of one proof side by side, so a proof with several tasks (vnu_key, cnu_gen) uses more than one core for part of its run. The last ``make formal`` on the proofs as they are, three at a time beside a coverage run, passed all 14 in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
@@ -266,7 +269,18 @@ The message proofs assume only what another of them proves: vnu_compare assumes 
 
 Every proof but sched_bound and sched_shift starts from reset and sees no later reset (those two start from any state their assumptions allow), so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 
+Detector recursion bound
+------------------------
+
+The detector's recursion unit brd_det_acs keeps its path metrics modulo 2^PM_W and decides each compare by the sign of the wrapped difference of the two candidates. det_acs_bound proves that this difference, read as a signed PM_W-bit number, never exceeds 5 * BM_MAX = 1,275 in size, which is below 2^(PM_W - 1) = 2,048. It runs on the word lengths of ``brd_det_pkg``, since the unit has no other size. The wrapper (``formal/brd_formal_det_acs.sv``) resets the unit and starts it in the first cycle, and leaves the branch metrics, start and step free in every later cycle. A branch metric is 8 bits wide, so a free one covers 0 to BM_MAX.
+
+The bound rests on one lemma. Two states that differ only in state bit i have metrics at most (4 - i) * BM_MAX apart in the forward unit and (i + 1) * BM_MAX apart in the backward unit, where bit 0 is the oldest bit of the state. The lemma is inductive: the predecessors of two such states are either the same states or again a pair one bit apart, one bit further from the newest decision, and one branch metric adds at most BM_MAX. The two candidates of a compare come from a pair that differs in the oldest bit (forward) or the newest bit (backward), which the lemma holds within 4 * BM_MAX, so the candidates differ by at most 5 * BM_MAX.
+
+In one piece the induction did not close in 15 minutes with yices or bitwuzla. We therefore split it by state. Task ``forward_s`` (and ``backward_s``) asserts for state s only its four pairs and the candidates of the compares that take s as their first predecessor. It assumes that every state passed in the cycle before, through a register of the wrapper. This is sound because in any trace the first cycle in which some state fails is a counterexample to that state's own task. Each task closes by k-induction at one step with bitwuzla, which closes forward_0 in seconds where yices had not after five minutes. sby runs the 34 tasks side by side, and the whole proof took 120 s. The cover tasks reach a compare whose candidates are exactly 1,275 apart and a state 1,020 above state 0, both at step 5.
+
+The proof shows the bound on the wrapped metrics of the RTL. That each compare then picks the truly better candidate follows by induction over the steps, which is argued, not proved by the solver. The metrics start equal and so agree with the true metrics modulo 2^PM_W. While they agree, the wrapped difference of two candidates is congruent to their true difference, and the true difference is at most 1,275 by the trellis argument of :doc:`det_interface` (every state is reached from every other in four bits). Two numbers that are congruent modulo 4,096 and both at most 1,275 in size are equal, so the compare decides as true arithmetic would, and the metrics still agree after the step. A version of the wrapper that carried a reference recursion in true arithmetic and checked the unit against it did not close in ten minutes for a single state. The cover tasks do not reach a compare whose candidates lie on both sides of the wrap, which needs about 14 steps. The unit simulation wraps the metrics many times.
+
 Simulation counterparts
 -----------------------
 
-The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. The brd_det_acs checker asserts after every start that the candidates of each compare differ by at most 5 * BM_MAX and the state metrics by at most 4 * BM_MAX, both modulo 2^PM_W, and covers a spread of 3 * BM_MAX. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.

@@ -24,7 +24,8 @@ FORMAL_PROOFS ?= \
   term_order:600 \
   term_bounds:300 \
   out_order:300 \
-  sched_contract:300
+  sched_contract:300 \
+  det_acs_bound:600
 
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
