@@ -31,7 +31,7 @@ The forward unit of an engine starts as soon as its window opens, which is on th
 Branch metrics and recursions
 -----------------------------
 
-brd_det_bmu forms the 32 branch metrics of one bit in a five-stage pipeline: the 24 products of the eight predictor filters, their sums F, the distance from each branch mean limited to DMAX, its square, and the shift, bias and saturation. The bank bit travels with the samples, so each stage uses the parameters of its own window.
+brd_det_bmu forms the 32 branch metrics of one bit in a five-stage pipeline: the 24 products of the eight predictor filters, their sums F, the distance from each branch mean limited to DMAX, its square, and the shift, bias and saturation. The bank bit travels with the samples, so each stage uses the parameters of its own window. The saturation comes after the bias is added, not before it, so that BM_MAX bounds every branch metric and with it the spread of the recursion below. Note that the limit DMAX only sizes the squarer: any distance at or above it saturates the metric anyway, so no output can show it.
 
 brd_det_acs is the radix-2 recursion. Its metrics are PM_W-bit numbers that wrap, and two candidates are compared by the sign of their wrapped difference, so no normalization sits in the loop. This is correct as long as two candidates never differ by half the range or more. A branch metric is at most BM_MAX, and every state reaches every other in four bits, so the 16 metrics spread over at most 4 BM_MAX and two candidates differ by at most 5 BM_MAX = 1,275, below 2,048 at PM_W = 12 (design review row D3, proved in ``make formal``).
 
