@@ -26,7 +26,7 @@ brd_det_in writes each accepted beat into up to three regions: the core of its o
 
 A window opens with its first core beat, carrying its sector's tag, whether it is the sector's first window and the bank of its sector. It closes once the slicer will write nothing more into its slot, with the number of core beats, the number of post samples (A, or fewer when the sector ends within the next window), and whether it is the sector's last window and ended on tlast.
 
-The forward unit of an engine starts as soon as its window opens, which is on the first core beat, and follows the slicer's write pointer, reading one sample a cycle while the slicer writes eight. It waits only if it catches up. A third slot would have let the input run a whole window period ahead of the forward unit, which delays the last window of a sector by about 640 cycles (design review row D1).
+The forward unit of an engine starts as soon as its window opens, which is on the first core beat, and follows the slicer's write pointer, reading one sample a cycle while the slicer writes eight. It waits only if it catches up. Its first read of a window fetches the row that holds the two history samples, and the same port also returns the first sample of the following row, so the first branch needs no read of its own. The recursion takes its start together with that first step (brd_det_acs steps from all-zero metrics when start and step come together), which keeps a window to W + A cycles. A third slot would have let the input run a whole window period ahead of the forward unit, which delays the last window of a sector by about 640 cycles (design review row D1).
 
 Branch metrics and recursions
 -----------------------------
@@ -38,7 +38,7 @@ brd_det_acs is the radix-2 recursion. Its metrics are PM_W-bit numbers that wrap
 Alpha store, backward unit and soft output
 -------------------------------------------
 
-The forward unit writes the 16 metrics of every symbol boundary of the core into one of two alpha buffers (ping-pong, one RAM wrapper each), one word every fourth cycle. The backward unit starts when the forward pass of its window is done, the window has closed and an output slot is free. It acquires over the post region, then at every symbol boundary reads the stored alpha word and hands both metric sets to the soft-output pipeline.
+The forward unit writes the 16 metrics of every symbol boundary of the core into one of two alpha buffers (ping-pong, one RAM wrapper each), one word every fourth cycle. The backward unit starts once the window has closed, an output slot is free and the forward pass of the window is near its end. After the close the forward pass never waits, so its last alpha write is a known number of cycles away, and the backward pass reads its first alpha word only after acquiring over the P post samples. The forward unit therefore flags a closed window when at most P of its reads are left, and the backward pass may start in the next cycle. Its first alpha read then comes at least two cycles after the last alpha write, one more than the single-port RAM needs. A window without post samples (the last of its sector) waits for the end of its forward pass. At the default the backward pass starts about 30 cycles before the forward pass ends. Without this head start, the release of the sample slot, the slicer's pre rows and the open of the next window in that slot would hold the forward unit for a few cycles every window. The backward pass acquires over the post region, then at every symbol boundary reads the stored alpha word and hands both metric sets to the soft-output pipeline.
 
 The soft output forms the alpha and beta differences to state 0, which fit in PM_W bits, and adds them one bit wider. The hard decision is the symbol value of least sum (the lowest one on ties), and each reliability is the difference to it, scaled by GAIN, rounded, shifted right by GAIN_SHIFT and saturated at 63. The backward unit produces a window's symbols last first, so the pipeline pairs them and writes each pair at its own address of an output slot.
 

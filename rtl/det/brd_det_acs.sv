@@ -20,7 +20,12 @@ module brd_det_acs
   localparam int HALF_STATES = NUM_STATES / 2;
 
   // Add, compare, select
+  // A start together with a step takes the step from all-zero metrics, so
+  // a new window needs no cycle of its own in the recursion.
+  logic [NUM_STATES-1:0][PM_W-1:0] pm_source;
   logic [NUM_STATES-1:0][PM_W-1:0] pm_next;
+
+  assign pm_source = start ? '0 : pm;
 
   for (genvar s = 0; s < NUM_STATES; s++) begin : gen_state
     // Forward: state b*8 + t from states 2t + x over branch b*16 + 2t + x.
@@ -35,8 +40,8 @@ module brd_det_acs
     logic [PM_W-1:0] candidate1;
     logic [PM_W-1:0] difference;
 
-    assign candidate0 = pm[PRED0] + PM_W'(bm[BRANCH0]);
-    assign candidate1 = pm[PRED1] + PM_W'(bm[BRANCH1]);
+    assign candidate0 = pm_source[PRED0] + PM_W'(bm[BRANCH0]);
+    assign candidate1 = pm_source[PRED1] + PM_W'(bm[BRANCH1]);
     assign difference = candidate1 - candidate0;
     assign pm_next[s] = difference[PM_W-1] ? candidate1 : candidate0;
   end
@@ -45,10 +50,10 @@ module brd_det_acs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pm <= '0;
-    end else if (start) begin
-      pm <= '0;
     end else if (step) begin
       pm <= pm_next;
+    end else if (start) begin
+      pm <= '0;
     end
   end
 

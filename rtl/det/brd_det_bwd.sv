@@ -1,10 +1,10 @@
-// Backward unit of an engine. Once a window's forward pass is done and the
-// window has closed, it reads the window's samples downwards from A bits past
-// the core, or from the sector end, and runs the backward recursion from all
-// states equal. Its first read only primes the history with two samples,
-// because the branch of bit k also needs y(k-1) and y(k-2). At every symbol
-// boundary of the core it reads alpha and hands alpha and beta to the soft
-// output. A window takes W + A - 3 cycles.
+// Backward unit of an engine. Once a window has closed and its forward pass
+// is close enough to its end, it reads the window's samples downwards from A
+// bits past the core, or from the sector end, and runs the backward recursion
+// from all states equal. Its first read only primes the history with two
+// samples, because the branch of bit k also needs y(k-1) and y(k-2). At every
+// symbol boundary of the core it reads alpha and hands alpha and beta to the
+// soft output. A window takes W + A - 3 cycles.
 module brd_det_bwd
   import brd_det_pkg::*;
 #(

@@ -1,9 +1,9 @@
 // One detector engine. The slicer writes the samples of its windows into two
 // sample slots. The forward unit follows the write pointer of one slot while
 // the backward unit works on the window in the other, so an engine takes
-// W + A + 1 cycles a window. Alpha goes through a ping-pong store, and the
-// soft output fills one of two output slots that the merge reads in order.
-// Sample slot, alpha buffer and output slot of a window share one index.
+// W + A cycles a window. Alpha goes through a ping-pong store, and the soft
+// output fills one of two output slots that the merge reads in order. Sample
+// slot, alpha buffer and output slot of a window share one index.
 module brd_det_engine
   import brd_det_pkg::*;
 #(
@@ -48,6 +48,7 @@ module brd_det_engine
   logic fwd_start_slot;
   logic fwd_finish;
   logic fwd_finish_slot;
+  logic [1:0] fwd_tail;
   logic bwd_start;
   logic bwd_start_slot;
   logic bwd_release;
@@ -109,9 +110,6 @@ module brd_det_engine
         end
 
         // Passes
-        // The backward pass may start in the cycle after the forward pass has
-        // read its last sample. Its first alpha read then comes one cycle after
-        // the last alpha write of the forward pipeline.
         if (fwd_start && fwd_start_slot == 1'(slot)) begin
           slot_fwd_started_q[slot] <= 1'b1;
         end else if (bwd_release_here) begin
@@ -162,6 +160,7 @@ module brd_det_engine
   logic fwd_rd_slot;
   logic [ROW_W-1:0] fwd_rd_row;
   row_t fwd_rd_data;
+  logic [SAMPLE_W-1:0] fwd_rd_next;
   logic bwd_rd_en;
   logic bwd_rd_slot;
   logic [ROW_W-1:0] bwd_rd_row;
@@ -188,6 +187,7 @@ module brd_det_engine
       .fwd_rd_slot (fwd_rd_slot),
       .fwd_rd_row  (fwd_rd_row),
       .fwd_rd_data (fwd_rd_data),
+      .fwd_rd_next (fwd_rd_next),
       .bwd_rd_en   (bwd_rd_en),
       .bwd_rd_slot (bwd_rd_slot),
       .bwd_rd_row  (bwd_rd_row),
@@ -202,11 +202,14 @@ module brd_det_engine
   logic [1:0][BEATS_W-1:0] slot_core_beats;
   logic [1:0][POST_W-1:0] slot_post_samples;
 
+  // The backward pass of a closed window may start before its forward pass is
+  // done, as soon as the forward unit flags that its last alpha write will
+  // come before the first alpha read of the backward pass.
   for (genvar slot = 0; slot < 2; slot++) begin : gen_fields
     assign fwd_slot_ready[slot] = slot_open_q[slot] && !slot_fwd_started_q[slot] &&
         !alpha_busy_q[slot];
-    assign bwd_slot_ready[slot] = slot_fwd_done_q[slot] && slot_closed_q[slot] &&
-        !slot_bwd_started_q[slot] && !out_busy_q[slot];
+    assign bwd_slot_ready[slot] = (slot_fwd_done_q[slot] || fwd_tail[slot]) &&
+        slot_closed_q[slot] && !slot_bwd_started_q[slot] && !out_busy_q[slot];
     assign slot_first[slot] = slot_info_q[slot].first;
     assign slot_bank[slot] = slot_info_q[slot].bank;
     assign slot_core_beats[slot] = slot_close_q[slot].core_beats;
@@ -231,16 +234,19 @@ module brd_det_engine
       .slot_bank        (slot_bank),
       .slot_closed      (slot_closed_q),
       .slot_core_beats  (slot_core_beats),
+      .slot_post_samples(slot_post_samples),
       .slot_written_rows(slot_written_rows),
       .params           (regs_engine_params),
       .start            (fwd_start),
       .start_slot       (fwd_start_slot),
       .finish           (fwd_finish),
       .finish_slot      (fwd_finish_slot),
+      .tail             (fwd_tail),
       .rd_en            (fwd_rd_en),
       .rd_slot          (fwd_rd_slot),
       .rd_row           (fwd_rd_row),
       .rd_data          (fwd_rd_data),
+      .rd_next          (fwd_rd_next),
       .alpha_wr_en      (fwd_alpha_wr_en),
       .alpha_wr_slot    (fwd_alpha_wr_slot),
       .alpha_wr_addr    (fwd_alpha_wr_addr),

@@ -3,8 +3,8 @@
 // from the core with a zero history for the first window of a sector. Sample
 // reads follow the slicer's write pointer and run BMU_LATENCY cycles ahead of
 // the recursion, and alpha goes to the alpha store at every symbol boundary of
-// the core. One row read primes the history with two samples, and its cycle
-// gives the recursion its start, so a window takes W + A + 1 cycles.
+// the core. The first read of a window also fills the sample history and
+// starts the recursion with its first step, so a window takes W + A cycles.
 module brd_det_fwd
   import brd_det_pkg::*;
 #(
@@ -21,16 +21,19 @@ module brd_det_fwd
     input  logic            [                          1:0]              slot_bank,
     input  logic            [                          1:0]              slot_closed,
     input  logic            [                          1:0][BEATS_W-1:0] slot_core_beats,
+    input  logic            [                          1:0][ POST_W-1:0] slot_post_samples,
     input  logic            [                          1:0][    ROW_W:0] slot_written_rows,
     input  brd_det_params_t                                              params           [2],
     output logic                                                         start,
     output logic                                                         start_slot,
     output logic                                                         finish,
     output logic                                                         finish_slot,
+    output logic            [                          1:0]              tail,
     output logic                                                         rd_en,
     output logic                                                         rd_slot,
     output logic            [                    ROW_W-1:0]              rd_row,
     input  logic            [SAMPLES_PER_BEAT*SAMPLE_W-1:0]              rd_data,
+    input  logic            [                 SAMPLE_W-1:0]              rd_next,
     output logic                                                         alpha_wr_en,
     output logic                                                         alpha_wr_slot,
     output logic            [           SYMBOL_INDEX_W-1:0]              alpha_wr_addr,
@@ -39,15 +42,18 @@ module brd_det_fwd
 
   localparam int PRE = pre_samples(A);
   localparam int LANE_W = $clog2(SAMPLES_PER_BEAT);
-  localparam logic [INDEX_W-1:0] FIRST_START = INDEX_W'(PRE - 2);
-  localparam logic [INDEX_W-1:0] ACQUISITION_START = INDEX_W'(PRE - A - 2);
+  localparam logic [INDEX_W-1:0] ACQUISITION_START = INDEX_W'(PRE - A);
   localparam logic [INDEX_W-1:0] CORE_START = INDEX_W'(PRE);
   localparam logic [INDEX_W-1:0] FULL_END = INDEX_W'(PRE + W - 1);
 
   // The two history samples ahead of the acquisition share a row, because
-  // PRE - A - 2 is 2 or 6 when A is a multiple of 4
+  // PRE - A - 2 is 2 or 6 when A is a multiple of 4. At 6 the first sample
+  // of the acquisition opens the next row.
   localparam int PRIME_LANE = (PRE - A - 2) % SAMPLES_PER_BEAT;
+  localparam logic [ROW_W-1:0] PRIME_ROW = ROW_W'((PRE - A - 2) / SAMPLES_PER_BEAT);
+  localparam bit FIRST_IN_NEXT_ROW = PRIME_LANE + 2 == SAMPLES_PER_BEAT;
 
+  // PRIME is the first read of a window, which also primes the history
   typedef enum logic {
     PRIME,
     RUN
@@ -56,7 +62,6 @@ module brd_det_fwd
   typedef struct packed {
     logic valid;
     logic start;
-    logic step;
     logic store;
     logic zero;
     logic slot;
@@ -89,7 +94,7 @@ module brd_det_fwd
   logic next_slot;
   control_t control_s0;
 
-  assign zero = first_q && phase_q != RUN;
+  assign zero = first_q && phase_q == PRIME;
   assign row_written = (ROW_W + 1)'(index_q[INDEX_W-1:LANE_W]) < slot_written_rows[slot_q];
   assign end_index = slot_closed[slot_q] ?
       INDEX_W'(PRE - 1) + (INDEX_W'(slot_core_beats[slot_q]) << LANE_W) : FULL_END;
@@ -97,9 +102,9 @@ module brd_det_fwd
   // A pass that has caught up with the slicer reads the last sample of a row
   // before it knows whether the core goes on. If the window then closes at
   // that row, the pass ends there without another read.
-  assign past_end = slot_closed[slot_q] && phase_q == RUN && index_q == end_index + 1'b1;
-  assign issue = active_q && !past_end && (zero || slot_closed[slot_q] || row_written);
-  assign finish = active_q && phase_q == RUN && (past_end || (issue && index_q == end_index));
+  assign past_end = slot_closed[slot_q] && index_q == end_index + 1'b1;
+  assign issue = active_q && !past_end && (slot_closed[slot_q] || row_written);
+  assign finish = active_q && (past_end || (issue && index_q == end_index));
   assign finish_slot = slot_q;
   assign next_slot = finish ? !slot_q : slot_q;
   assign start = (!active_q || finish) && slot_ready[next_slot];
@@ -119,15 +124,35 @@ module brd_det_fwd
       first_q  <= slot_first[next_slot];
       bank_q   <= slot_bank[next_slot];
       phase_q  <= PRIME;
-      index_q  <= slot_first[next_slot] ? FIRST_START : ACQUISITION_START;
+      index_q  <= slot_first[next_slot] ? CORE_START : ACQUISITION_START;
     end else if (finish) begin
       active_q <= 1'b0;
       slot_q   <= next_slot;
-    end else if (issue && phase_q == PRIME) begin
-      index_q <= index_q + INDEX_W'(2);
-      phase_q <= RUN;
     end else if (issue) begin
       index_q <= index_q + 1'b1;
+      phase_q <= RUN;
+    end
+  end
+
+  // Backward start ahead of the finish
+  // Once the window is closed the pass never waits, so its last alpha write
+  // is a known number of cycles away. The backward pass reads its first alpha
+  // word one cycle per post sample after its start, so it may start once no
+  // more reads than that are left here. Because the flag is registered, one
+  // more read would still be safe. We keep the compare strict as a cycle of
+  // margin.
+  logic [INDEX_W:0] reach;
+
+  assign reach = (INDEX_W + 1)'(index_q) + (INDEX_W + 1)'(slot_post_samples[slot_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        tail[slot] <= active_q && slot_q == 1'(slot) && slot_closed[slot_q] &&
+            reach > (INDEX_W + 1)'(end_index);
+      end
     end
   end
 
@@ -136,8 +161,7 @@ module brd_det_fwd
     control_s0        = '0;
     control_s0.valid  = issue;
     control_s0.start  = phase_q == PRIME;
-    control_s0.step   = phase_q == RUN;
-    control_s0.store  = phase_q == RUN && index_q >= CORE_START && index_q[1:0] == 2'b11;
+    control_s0.store  = index_q >= CORE_START && index_q[1:0] == 2'b11;
     control_s0.zero   = zero;
     control_s0.slot   = slot_q;
     control_s0.bank   = bank_q;
@@ -145,9 +169,10 @@ module brd_det_fwd
     control_s0.symbol = SYMBOL_INDEX_W'((index_q - CORE_START) >> 2);
   end
 
-  assign rd_en   = issue && !zero;
+  // The first read of a window with history goes to the row of its history
+  assign rd_en   = issue;
   assign rd_slot = slot_q;
-  assign rd_row  = ROW_W'(index_q[INDEX_W-1:LANE_W]);
+  assign rd_row  = (phase_q == PRIME && !first_q) ? PRIME_ROW : ROW_W'(index_q[INDEX_W-1:LANE_W]);
 
   // History of the last three samples
   control_t control_s1;
@@ -158,6 +183,7 @@ module brd_det_fwd
   logic [SAMPLE_W-1:0] sample;
   logic [SAMPLE_W-1:0] prime_older;
   logic [SAMPLE_W-1:0] prime_newer;
+  logic [SAMPLE_W-1:0] prime_sample;
   logic [2:0][SAMPLE_W-1:0] history_s2;
 
   assign late_s1 = '{
@@ -175,7 +201,7 @@ module brd_det_fwd
       late_s2    <= '0;
     end else begin
       control_s1 <= control_s0;
-      step_s2    <= control_s1.valid && control_s1.step;
+      step_s2    <= control_s1.valid;
       bank_s2    <= control_s1.bank;
       late_s2    <= late_s1;
     end
@@ -184,10 +210,11 @@ module brd_det_fwd
   assign sample = rd_data[control_s1.lane*SAMPLE_W+:SAMPLE_W];
   assign prime_older = control_s1.zero ? '0 : rd_data[PRIME_LANE*SAMPLE_W+:SAMPLE_W];
   assign prime_newer = control_s1.zero ? '0 : rd_data[(PRIME_LANE+1)*SAMPLE_W+:SAMPLE_W];
+  assign prime_sample = (FIRST_IN_NEXT_ROW && !control_s1.zero) ? rd_next : sample;
 
   always_ff @(posedge clk) begin
     if (control_s1.valid && control_s1.start) begin
-      history_s2 <= {SAMPLE_W'(0), prime_older, prime_newer};
+      history_s2 <= {prime_older, prime_newer, prime_sample};
     end else if (control_s1.valid) begin
       history_s2 <= {history_s2[1:0], sample};
     end

@@ -23,6 +23,7 @@ module brd_det_slots
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [                    ROW_W-1:0]          fwd_rd_row,
     output logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0]          fwd_rd_data,
+    output logic [                 SAMPLE_W-1:0]          fwd_rd_next,
     input  logic                                          bwd_rd_en,
     input  logic                                          bwd_rd_slot,
     input  logic [                    ROW_W-1:0]          bwd_rd_row,
@@ -67,9 +68,17 @@ module brd_det_slots
     return (row < ROW_W'(SLOT_ROWS)) ? rows_q[slot][ROW_INDEX_W'(row)] : '0;
   endfunction
 
+  function automatic logic [SAMPLE_W-1:0] read_first(input logic slot, input logic [ROW_W-1:0] row);
+    return (row < ROW_W'(SLOT_ROWS)) ? rows_q[slot][ROW_INDEX_W'(row)][SAMPLE_W-1:0] : '0;
+  endfunction
+
+  // The forward port also returns the first sample of the following row,
+  // which completes the first branch of a window when its two history
+  // samples end a row.
   always_ff @(posedge clk) begin
     if (fwd_rd_en) begin
       fwd_rd_data <= read_row(fwd_rd_slot, fwd_rd_row);
+      fwd_rd_next <= read_first(fwd_rd_slot, fwd_rd_row + 1'b1);
     end
   end
 

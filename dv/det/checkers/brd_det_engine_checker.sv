@@ -264,21 +264,28 @@ module brd_det_engine_checker
     );
 
   // At the saturation the unsaturated value must reach 63
+  // The scaled values are module-level arrays indexed by eta. Verilator
+  // resolves $past of a signal declared inside a generate block to the
+  // signal of the first block, which compared every reliability with R(1).
+  logic [NUM_DEV-1:0][GAIN_W+PM_W+1:0] unsaturated;
+  logic [NUM_DEV-1:0][REL_W-1:0] saturated;
+
+  always_comb begin
+    for (int eta = 0; eta < NUM_DEV; eta++) begin
+      unsaturated[eta] = soft_sum[eta] >> soft_sum_shift;
+      saturated[eta]   = (unsaturated[eta] > REL_MAX) ? REL_W'(REL_MAX) : REL_W'(unsaturated[eta]);
+    end
+  end
+
   for (genvar eta = 0; eta < NUM_DEV; eta++) begin : gen_saturation
-    logic [GAIN_W+PM_W+1:0] unsaturated;
-    logic [REL_W-1:0] saturated;
-
-    assign unsaturated = soft_sum[eta] >> soft_sum_shift;
-    assign saturated   = (unsaturated > REL_MAX) ? REL_W'(REL_MAX) : REL_W'(unsaturated);
-
     assert property (@(posedge clk) disable iff (!rst_n)
         soft_scale_valid |=> soft_symbol[4+REL_W*eta+:REL_W] == $past(
-        saturated
+        saturated[eta]
     ))
     else $error("reliability %0d is not the saturated scaled value", eta + 1);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        soft_scale_valid && saturated == REL_W'(REL_MAX) |-> unsaturated >= REL_MAX)
+        soft_scale_valid && saturated[eta] == REL_W'(REL_MAX) |-> unsaturated[eta] >= REL_MAX)
     else $error("reliability %0d saturated below 63", eta + 1);
   end
 
