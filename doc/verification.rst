@@ -585,3 +585,40 @@ total      1,468 of 1,468     564 of 564
 "shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 189 cover points were hit: 144 covergroup bins and 4 cover properties of the testbench, and 41 cover statements of the checkers. A checker that is bound in a unit bench as well as at the top (brd_cnu, brd_vnu) is counted once for each.
 
 Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected.
+
+Detector performance
+--------------------
+
+The detector's throughput and latency are measured by the ``perf`` test of ``brd_det_top_tb`` at the shipped configuration. It streams full sectors back to back with the trained parameter set. The driver keeps two sectors queued, so ``s_axis_tvalid`` stays high from the first beat of the first sector to the last beat of the last one, and ``m_axis_tready`` is held high. Every output beat is still compared with the C model. The run fails if, in any cycle after the first beat, the driver has a beat ready and does not offer it, or a valid output beat is not taken at once.
+
+All figures are counted in the cycles in which beats are accepted:
+
+===============================  ==========================================================================================
+figure                           how it is taken
+===============================  ==========================================================================================
+cycles per sector, steady state  cycles between the last output beats of the first and the last sector, over the sector
+                                 periods between them (199 in a 200-sector run). The same figure is taken on the input
+                                 from the last input beats, and both are checked against 5,700.
+cycles per sector, whole run     cycles from the first input beat of the first sector to the last output beat of the
+                                 last, inclusive, over the sector count. It includes the fill and drain of the pipeline,
+                                 so it is slightly pessimistic. It is also checked against 5,700.
+latency                          the cycle of a sector's last output beat minus the cycle of its last input beat. The
+                                 worst over the run is checked against 600, and the mean is reported.
+===============================  ==========================================================================================
+
+``make det-perf`` runs the test at 200 sectors with seed 11 and prints the verdict, each figure on a line and the wall-clock time of the run. ``DET_PERF_SECTORS`` and ``DET_PERF_SEED`` change the run. The ``perf`` line of ``dv/tests/det_top.list`` runs the same test and checks at 12 sectors in ``make test``.
+
+The results below are from one ``make det-perf`` run at 200 sectors. Throughput is 36,480 coded bits a sector over the steady cycles per sector, at 480 MHz.
+
+====================================  ===================  ==================================================
+figure                                target               measured
+====================================  ===================  ==================================================
+cycles per sector, steady state       at most 5,700        5,320.0 on the output and on the input (3.29 Gb/s)
+cycles per sector, whole run          at most 5,700        5,322.0
+latency, worst                        at most 600 cycles   465 cycles
+latency, mean                         reported             464.8 cycles
+====================================  ===================  ==================================================
+
+The steady figure equals the engine rate of the design, 190 windows of W + A = 224 cycles shared by 8 engines. Because 190 windows are not a multiple of 8, the periods of single sectors can differ from it a little, and a short run need not read exactly 5,320. The run simulates 1,064,564 cycles and took 58 s to 61 s of wall-clock time on a shared machine. The 12-sector line of the test list measured 5,319.3 cycles per sector in steady state, 5,353.7 over the whole run and a worst latency of 465 cycles, in about 10 s.
+
+Only the shipped configuration is checked against the targets. At other configurations the test prints its figures and checks only the idle input and the held output (a 12-sector run at s6_w64_e2 gave 640.0 cycles per sector and 178 cycles of latency). The performance test was not run in Verilator.

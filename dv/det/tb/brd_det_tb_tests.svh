@@ -412,19 +412,27 @@ endtask
 // Back-to-back sectors with the input never idle and the output never held
 task automatic test_perf();
   int count;
+  int first_index;
+  int last_index;
   longint span;
   longint input_span;
   longint latency;
   longint worst_latency;
+  longint latency_sum;
   real per_sector;
   real input_per_sector;
-  int first_index;
+  real steady_per_sector;
+  real steady_input_per_sector;
+  real mean_latency;
   longint idle_before;
   longint idle_during;
+  longint held_before;
+  longint held_during;
   idle_pct = 0;
   stall_pct = 0;
   sink_mode = SINK_READY;
   if (!$value$plusargs("PERF_SECTORS=%d", count)) count = PERF_SECTORS_SHORT;
+  if (count < 2) test_fail($sformatf("%0d sectors give no sector period", count));
   start_run(0, 0);
   program_params(trained_params(seed));
   first_index = sectors.size();
@@ -434,27 +442,52 @@ task automatic test_perf();
     if (i == 0) begin
       wait_started(sectors[first_index]);
       idle_before = input_idle_cycles;
+      held_before = output_held_cycles;
     end
   end
   wait_done();
   idle_during = input_idle_cycles - idle_before;
-  span = sectors[sectors.size()-1].last_out_cycle - sectors[first_index].first_cycle + 1;
-  input_span = sectors[sectors.size()-1].last_in_cycle - sectors[first_index].first_cycle + 1;
+  held_during = output_held_cycles - held_before;
+  last_index = sectors.size() - 1;
+
+  // Whole run, first beat in to last beat out
+  span = sectors[last_index].last_out_cycle - sectors[first_index].first_cycle + 1;
+  input_span = sectors[last_index].last_in_cycle - sectors[first_index].first_cycle + 1;
   per_sector = real'(span) / real'(count);
   input_per_sector = real'(input_span) / real'(count);
+
+  // Steady state, one sector period between the last beats of neighbours
+  steady_per_sector = real'(sectors[last_index].last_out_cycle -
+                            sectors[first_index].last_out_cycle) / real'(count - 1);
+  steady_input_per_sector = real'(sectors[last_index].last_in_cycle -
+                                  sectors[first_index].last_in_cycle) / real'(count - 1);
+
+  // Latency between the acceptances of the last beats
   worst_latency = 0;
-  for (int i = first_index; i < sectors.size(); i++) begin
+  latency_sum = 0;
+  for (int i = first_index; i <= last_index; i++) begin
     latency = sectors[i].last_out_cycle - sectors[i].last_in_cycle;
+    latency_sum += latency;
     if (latency > worst_latency) worst_latency = latency;
   end
+  mean_latency = real'(latency_sum) / real'(count);
+
   $display("PERF %0d sectors: %0.1f cycles a sector first beat in to last beat out, %0.1f on the input",
            count, per_sector, input_per_sector);
-  $display("PERF worst latency from last input beat to last output beat: %0d cycles", worst_latency);
-  $display("PERF input idle %0d cycles, output held %0d cycles", idle_during,
-           output_held_cycles);
+  $display("PERF steady state over %0d periods: %0.1f cycles a sector out, %0.1f in", count - 1,
+           steady_per_sector, steady_input_per_sector);
+  $display("PERF latency from last input beat to last output beat: worst %0d cycles, mean %0.1f",
+           worst_latency, mean_latency);
+  $display("PERF input idle %0d cycles, output held %0d cycles", idle_during, held_during);
   if (idle_during != 0) test_fail("the input was idle during the performance run");
+  if (held_during != 0) test_fail("the output was held during the performance run");
   if (SHIPPED && per_sector > CYCLES_PER_SECTOR_MAX)
     test_fail($sformatf("%0.1f cycles a sector, above %0.0f", per_sector, CYCLES_PER_SECTOR_MAX));
+  if (SHIPPED && (steady_per_sector > CYCLES_PER_SECTOR_MAX ||
+                  steady_input_per_sector > CYCLES_PER_SECTOR_MAX))
+    test_fail($sformatf("%0.1f cycles a sector in steady state, above %0.0f",
+                        steady_per_sector > steady_input_per_sector ?
+                        steady_per_sector : steady_input_per_sector, CYCLES_PER_SECTOR_MAX));
   if (SHIPPED && worst_latency > LATENCY_MAX)
     test_fail($sformatf("latency %0d cycles, above %0d", worst_latency, LATENCY_MAX));
   finish_test();
