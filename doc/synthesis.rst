@@ -180,3 +180,117 @@ What was run
 ------------
 
 The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships, with the ports on a virtual clock. The fourth was stopped at clock tree synthesis, when the router reported that its flow variable for that clock had no effect, and the fifth during detailed routing. The layout figures are those of the third and fifth runs. The equivalence checks and gate-level runs are given in the section before this one. The routed netlist has not been simulated.
+
+Detector
+--------
+
+The detector (brd_det_top) is synthesized at its shipped parameters (SAMPLE_W = 8, W = 192, A = 32, E = 8, N_BITS = 36,480) in the same way as the decoder: 480 MHz, the ASAP7 RVT cells at the slow corner, the fakeram Liberty files for the macros, and registers that keep their source names and polarity. ``make det-synth`` writes the netlist and its log to ``build/det/syn``, and ``make det-synth-report`` prints the figures from them. The detector has not been laid out, checked for equivalence or simulated as a netlist.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/brd_det_top.sdc`` is written on the pattern of ``syn/brd_top.sdc`` and uses the budgets of the constraints table above: a 2,083 ps clock, 625 ps of maximum delay and 50 ps (inputs) or -20 ps (outputs) of minimum delay on every data port, a ``BUFx2_ASAP7_75t_R`` driving each timed input and 2 fF on each output. ``rst_n`` is left untimed for the same reason as in the decoder, because it feeds only the two flops of ``brd_rst_sync``. There are no false paths and no multicycle paths.
+
+=========  ==========================================================================================
+direction  timed ports
+=========  ==========================================================================================
+input      ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tlast``, ``s_axis_tuser``, ``m_axis_tready``,
+           ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``, ``apb_pstrb``,
+           ``apb_pprot``
+output     ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tuser``,
+           ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+=========  ==========================================================================================
+
+Results
+~~~~~~~
+
+The RTL as it ships meets 480 MHz before repair with 168.8 ps to spare and no negative slack. The table holds four runs: the first run, on the engine before it reached W + A cycles a window, the run after the two repairs in brd_det_bmu, the run on the engine at W + A cycles a window before the repair of brd_det_soft, and the RTL as it ships. The sample slots were already split in the first run (see below), because synthesis refused the RTL without that change. As for the decoder, the slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing, and synthesis also estimates the slack after a layout's repair.
+
+===============================================  ==============  ===============  ===============  ==============  ======================
+figure                                           first run       branch metrics   engine at W + A  shipped RTL     make target
+===============================================  ==============  ===============  ===============  ==============  ======================
+worst setup slack, before repair                 -226.3 ps       +41.8 ps         -478.1 ps        +168.8 ps       ``make det-synth``
+total negative slack, before repair              -53,902.5 ps    0                -164,802.8 ps    0               ``make det-synth``
+worst setup slack, estimate after layout repair  +9 ps           +12 ps           +2 ps            +11 ps          ``make det-synth``
+cells                                            529,872         559,116          566,725          582,554         ``make det-synth``
+registers                                        85,213          96,477           96,549           99,069          ``make det-synth``
+area                                             122,871 um2     129,431 um2      130,191 um2      132,249 um2     ``make det-synth``
+area of the macros                               48,557 um2      48,557 um2       48,557 um2       48,557 um2      ``make det-synth``
+fakeram7_64x256                                  32              32               32               32              ``make det-synth-report``
+CPU time                                         136 s           129 s            118 s            144 s           ``make det-synth``
+peak memory                                      1.6 GB          1.7 GB           1.7 GB           2.1 GB          ``make det-synth``
+===============================================  ==============  ===============  ===============  ==============  ======================
+
+Each run took one to two and a half minutes of wall time with four threads, on a shared 8-core machine under a heavy load from other jobs. The peak memory varies from run to run. The RTL as it ships gave the same netlist in two other runs, with peaks of 1.9 and 2.0 GB and 151 s of CPU time each.
+
+Every macro sits in an engine. The alpha stores and the output slots each fit one fakeram7_64x256, and the sample slots are flops.
+
+===============  ================================================  ====================
+array            organization                                      macros
+===============  ================================================  ====================
+alpha store      8 engines x 2 buffers of 48 x 192 bits, 1 each    16 fakeram7_64x256
+output slots     8 engines x 2 slots of 24 x 188 bits, 1 each      16 fakeram7_64x256
+sample slots     8 engines x 2 slots of 33 x 64 bits, in flops     none
+===============  ================================================  ====================
+
+An alpha buffer uses 56% of its macro's bits and an output slot 28%. The macros take 37% of the block's area.
+
+The registers below were counted by instance name in the netlist of ``make det-synth`` for the RTL as it ships. Each engine line is the sum over the eight engines, and the two of brd_rst_sync are left out.
+
+==============================================  =========
+unit                                            registers
+==============================================  =========
+sample slots (brd_det_slots)                    35,024
+soft output (brd_det_soft)                      19,784
+branch metrics of the backward units            17,096
+branch metrics of the forward units             17,096
+backward units, without their branch metrics    2,680
+forward units, without their branch metrics     2,480
+engine control and RAM wrappers                 1,192
+brd_det_regs                                    2,455
+brd_det_out                                     869
+brd_det_in                                      391
+==============================================  =========
+
+The sample slots hold 33,792 of their bits as data. Of the 13,856 registers that the repairs and the engine change add to the first run, 8,192 are the registered means of brd_det_bmu, 3,072 the wider half products of brd_det_bmu, 2,520 the partial products of brd_det_soft and 72 come with the engine change.
+
+Paths that missed 480 MHz
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first attempt did not get as far as timing. Each engine held its two sample slots as one array of 2 x 33 rows of 64 bits, 4,224 bits in all, and synthesis refuses to build a memory of more than 4,096 bits from flops (the stock flow has the same limit). In brd_det_slots each slot is now an array of its own, read through its own select, and the read registers pick the slot. Reads and writes behave as before.
+
+In the first run the failing endpoints fell into four groups, all in the engines. The names leave out the engine prefix (``gen_engine[n].u_engine``), and the counts are over all eight engines.
+
+==================================================  =======================  ===========  =========
+endpoint                                            startpoint               worst slack  endpoints
+==================================================  =======================  ===========  =========
+``u_bwd.u_bmu.product_s1`` (stage 1, tap products)  ``u_bwd.history_s2``     -226.3 ps    321
+``u_soft.product_s6`` (stage 6, gain)               ``u_soft.gain_s5``       -149.1 ps    154
+``u_fwd.u_bmu.product_s1``                          ``u_fwd.history_s2``     -136.2 ps    266
+``u_fwd.u_bmu.distance_s3`` (stage 3, distance)     ``u_fwd.u_bmu.bank_s2``  -15.9 ps     6
+==================================================  =======================  ===========  =========
+
+These counts came from the same synthesis with a longer list of endpoints. In stage 1 of brd_det_bmu every sample bit reaches the eight multipliers of its tap, and every coefficient passes the bank select first. Before buffering, about 1.3 ns of the worst path was spent on that fan-out and select, and the rest on an 8 x 8 product that ended in a ripple carry chain. Each product is now formed in two halves, the coefficient times the low nibble of the sample (unsigned) and times the high nibble (signed), 12 bits each, and stage 2 adds six terms instead of three. The sum is the same, bit for bit.
+
+In stage 3 the bank bit selects all 32 means, 512 bits, in front of the subtractions. Our first attempt formed the limit test beside the differences (the difference less DMAX, in parallel) instead of comparing behind the select, which made the stage worse (-90.5 ps over 241 endpoints), presumably because two more adders then hung on the same select. The second attempt registers the means of the window's bank in stage 2 (``mean_s2``), so stage 3 starts from flops. That costs 512 registers in each of the 16 units. With both changes the run met the clock by 41.8 ps.
+
+The engine change to W + A cycles a window then brought back the gain stage of brd_det_soft, at -478.1 ps over 766 endpoints. Its RTL had not changed, and over the earlier runs the same stage had come out anywhere from -176.0 to +41.8 ps, so we did not take the pass for a margin. ``gain_s5`` fans out to all 15 deviations of 13 bits, and about 1.2 ns of the worst path went before the first adder. Stage 6 now forms four partial products per deviation, each gain nibble times each half of the deviation (11 bits each), and stage 7 adds them together with the rounding term, which used to be its only addition. The latency and the result are unchanged.
+
+The five worst endpoints of the RTL as it ships are two half products of a forward unit's stage 1 and the sums of stage 7 of brd_det_soft:
+
+==============================================================  ===============================================  ==========  ======================
+endpoint                                                        startpoint                                       slack       make target
+==============================================================  ===============================================  ==========  ======================
+``gen_engine[4].u_engine.u_fwd.u_bmu.low_s1[143]``              ``gen_engine[4].u_engine.u_fwd.history_s2[18]``  +168.8 ps   ``make det-synth``
+``gen_engine[4].u_engine.u_fwd.u_bmu.low_s1[71]``               ``gen_engine[4].u_engine.u_fwd.history_s2[18]``  +177.8 ps   ``make det-synth``
+``gen_engine[4].u_engine.u_soft.sum_s7[108]``                   ``gen_engine[4].u_engine.u_soft.gain_shift_s6``  +194.3 ps   ``make det-synth``
+``gen_engine[0].u_engine.u_soft.sum_s7[108]``                   ``gen_engine[0].u_engine.u_soft.gain_shift_s6``  +194.3 ps   ``make det-synth``
+``gen_engine[1].u_engine.u_soft.sum_s7[108]``                   ``gen_engine[1].u_engine.u_soft.gain_shift_s6``  +194.3 ps   ``make det-synth``
+==============================================================  ===============================================  ==========  ======================
+
+Synthesis names the gain stage of brd_det_soft (``gain_s5`` to ``part_s6``) as the worst path after its estimate of a layout's repair, with 11 ps to spare. That margin is thin, and the detector has not been laid out.
+
+What was run on the detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ten synthesis runs were made. The first, on the RTL before the engine change, stopped on the sample-slot array, and every later run has the slots split. Of the nine that finished, four are in the table. Four more gave the same netlist as a run of the table: the first run and the run after the brd_det_bmu repairs were repeated with a longer list of endpoints, and the RTL as it ships was run once more with that list and once after its text was formatted. The last one was the first attempt at stage 3, which gave the -90.5 ps above. The run on the engine at W + A cycles a window was made on a copy of the engine files that is identical to the engine as committed. ``make det-lint`` and ``make det-elab`` passed on the RTL after the brd_det_bmu repairs and on the RTL as it ships. On both, the simulator ran the shipped-configuration lines and the smaller configurations (sample widths 6 and 7 among them) of the detector's top-level test list and every engine line of its unit list. All passed, except four engine lines on the RTL before the engine change, which failed on their throughput target (227.5 cycles a window against 224) with or without these repairs. On the RTL as it ships the chained bench into the decoder passed, and so did the first engine line in the Verilator build of the engine bench. The other Verilator lines were not run.

@@ -82,20 +82,35 @@ module brd_det_bmu
   end
 
   // Stage 1: tap products
-  logic signed [NUM_SETS-1:0][NUM_TAPS-1:0][PROD_W-1:0] product_s0;
-  logic signed [NUM_SETS-1:0][NUM_TAPS-1:0][PROD_W-1:0] product_s1;
+  // Each product is split at the middle of the sample: the coefficient times
+  // its low nibble (unsigned) and times its high nibble (signed). We do this
+  // because a full product behind the bank select of its coefficient missed
+  // the clock, and stage 2 has room for the three extra terms.
+  localparam int NIBBLE_W = SAMPLE_W / 2;
+  localparam int LOW_W = COEF_W + NIBBLE_W;
+  localparam int HIGH_W = COEF_W + SAMPLE_W - NIBBLE_W;
+
+  logic signed [NUM_SETS-1:0][NUM_TAPS-1:0][ LOW_W-1:0] low_s0;
+  logic signed [NUM_SETS-1:0][NUM_TAPS-1:0][HIGH_W-1:0] high_s0;
+  logic signed [NUM_SETS-1:0][NUM_TAPS-1:0][ LOW_W-1:0] low_s1;
+  logic signed [NUM_SETS-1:0][NUM_TAPS-1:0][HIGH_W-1:0] high_s1;
 
   always_comb begin
     for (int c = 0; c < NUM_SETS; c++) begin
       for (int t = 0; t < NUM_TAPS; t++) begin
-        product_s0[c][t] = PROD_W'($signed(params[in_bank].coef[c][t])) *
-            PROD_W'($signed(in_samples[t]));
+        low_s0[c][t] = LOW_W'($signed(params[in_bank].coef[c][t])) *
+            LOW_W'($signed({1'b0, in_samples[t][NIBBLE_W-1:0]}));
+        high_s0[c][t] = HIGH_W'($signed(params[in_bank].coef[c][t])) *
+            HIGH_W'($signed(in_samples[t][SAMPLE_W-1:NIBBLE_W]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) product_s1 <= product_s0;
+    if (in_valid) begin
+      low_s1  <= low_s0;
+      high_s1 <= high_s0;
+    end
   end
 
   // Stage 2: predictor output F
@@ -106,13 +121,21 @@ module brd_det_bmu
     for (int c = 0; c < NUM_SETS; c++) begin
       filter_s1[c] = '0;
       for (int t = 0; t < NUM_TAPS; t++) begin
-        filter_s1[c] = filter_s1[c] + FILTER_W'($signed(product_s1[c][t]));
+        filter_s1[c] = filter_s1[c] + FILTER_W'($signed(low_s1[c][t])) +
+            (FILTER_W'($signed(high_s1[c][t])) <<< NIBBLE_W);
       end
     end
   end
 
+  // The means of the bank are selected here, a stage ahead of their use,
+  // because the bank bit fans out to every bit of the 32 means.
+  logic [NUM_BRANCHES-1:0][MEAN_W-1:0] mean_s2;
+
   always_ff @(posedge clk) begin
-    if (valid_s1) filter_s2 <= filter_s1;
+    if (valid_s1) begin
+      filter_s2 <= filter_s1;
+      mean_s2   <= params[bank_s1].mean;
+    end
   end
 
   // Stage 3: distance to the branch mean, limited to DMAX
@@ -129,7 +152,7 @@ module brd_det_bmu
     logic [DIFF_W-1:0] magnitude;
     for (int p = 0; p < NUM_BRANCHES; p++) begin
       filter = DIFF_W'($signed(filter_s2[p/BRANCHES_PER_SET]));
-      mean = DIFF_W'($signed(params[bank_s2].mean[p]));
+      mean = DIFF_W'($signed(mean_s2[p]));
       above = filter - mean;
       below = mean - filter;
       magnitude = above[DIFF_W-1] ? below : above;

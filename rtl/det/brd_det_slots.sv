@@ -36,13 +36,31 @@ module brd_det_slots
 
   typedef logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0] row_t;
 
-  row_t rows_q[2][SLOT_ROWS];
+  row_t fwd_row[2];
+  row_t bwd_row[2];
+  logic [1:0][SAMPLE_W-1:0] fwd_next;
+  logic [ROW_W-1:0] fwd_next_row;
+
+  assign fwd_next_row = fwd_rd_row + 1'b1;
 
   // Row storage
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      rows_q[wr_slot][ROW_INDEX_W'(wr_row)] <= wr_data;
+  // Each slot is an array of its own, because synthesis builds a memory
+  // from flops only up to 4,096 bits and the two slots together hold 4,224.
+  // Rows past the last read as zero, so a read is defined where the slot
+  // has no power-of-two row count.
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+    row_t rows_q[SLOT_ROWS];
+
+    always_ff @(posedge clk) begin
+      if (wr_en && wr_slot == 1'(slot)) begin
+        rows_q[ROW_INDEX_W'(wr_row)] <= wr_data;
+      end
     end
+
+    assign fwd_row[slot] = (fwd_rd_row < ROW_W'(SLOT_ROWS)) ? rows_q[ROW_INDEX_W'(fwd_rd_row)] : '0;
+    assign fwd_next[slot] = (fwd_next_row < ROW_W'(SLOT_ROWS)) ?
+        rows_q[ROW_INDEX_W'(fwd_next_row)][SAMPLE_W-1:0] : '0;
+    assign bwd_row[slot] = (bwd_rd_row < ROW_W'(SLOT_ROWS)) ? rows_q[ROW_INDEX_W'(bwd_rd_row)] : '0;
   end
 
   // Write pointers
@@ -62,29 +80,19 @@ module brd_det_slots
   end
 
   // Read ports
-  // Rows past the last read as zero, so the result is defined where the slot
-  // has no power-of-two row count.
-  function automatic row_t read_row(input logic slot, input logic [ROW_W-1:0] row);
-    return (row < ROW_W'(SLOT_ROWS)) ? rows_q[slot][ROW_INDEX_W'(row)] : '0;
-  endfunction
-
-  function automatic logic [SAMPLE_W-1:0] read_first(input logic slot, input logic [ROW_W-1:0] row);
-    return (row < ROW_W'(SLOT_ROWS)) ? rows_q[slot][ROW_INDEX_W'(row)][SAMPLE_W-1:0] : '0;
-  endfunction
-
   // The forward port also returns the first sample of the following row,
   // which completes the first branch of a window when its two history
   // samples end a row.
   always_ff @(posedge clk) begin
     if (fwd_rd_en) begin
-      fwd_rd_data <= read_row(fwd_rd_slot, fwd_rd_row);
-      fwd_rd_next <= read_first(fwd_rd_slot, fwd_rd_row + 1'b1);
+      fwd_rd_data <= fwd_row[fwd_rd_slot];
+      fwd_rd_next <= fwd_next[fwd_rd_slot];
     end
   end
 
   always_ff @(posedge clk) begin
     if (bwd_rd_en) begin
-      bwd_rd_data <= read_row(bwd_rd_slot, bwd_rd_row);
+      bwd_rd_data <= bwd_row[bwd_rd_slot];
     end
   end
 

@@ -156,22 +156,37 @@ module brd_det_soft
     end
   end
 
-  // Stage 6: gain
-  logic [NUM_DEV-1:0][PRODUCT_W-1:0] product_s6;
+  // Stage 6: gain, as four partial products
+  // The gain reaches all 15 deviations, and a whole product behind that
+  // fan-out missed the clock. We split both operands in two and leave the sum
+  // of the four parts to stage 7, which has room for it.
+  localparam int GAIN_LOW_W = GAIN_W / 2;
+  localparam int GAIN_HIGH_W = GAIN_W - GAIN_LOW_W;
+  localparam int DEV_LOW_W = (METRIC_W + 1) / 2;
+  localparam int PART_W = GAIN_HIGH_W + DEV_LOW_W;
+
+  logic [NUM_DEV-1:0][3:0][PART_W-1:0] part_s6;
   logic [STATE_W-1:0] decision_s6;
   logic [GAIN_SHIFT_W-1:0] gain_shift_s6;
 
   always_ff @(posedge clk) begin
     if (control_q[5].valid) begin
       for (int eta = 0; eta < NUM_DEV; eta++) begin
-        product_s6[eta] <= PRODUCT_W'(gain_s5) * PRODUCT_W'(deviation_s5[eta]);
+        part_s6[eta][0] <= PART_W'(gain_s5[GAIN_LOW_W-1:0]) *
+            PART_W'(deviation_s5[eta][DEV_LOW_W-1:0]);
+        part_s6[eta][1] <= PART_W'(gain_s5[GAIN_LOW_W-1:0]) *
+            PART_W'(deviation_s5[eta][METRIC_W-1:DEV_LOW_W]);
+        part_s6[eta][2] <= PART_W'(gain_s5[GAIN_W-1:GAIN_LOW_W]) *
+            PART_W'(deviation_s5[eta][DEV_LOW_W-1:0]);
+        part_s6[eta][3] <= PART_W'(gain_s5[GAIN_W-1:GAIN_LOW_W]) *
+            PART_W'(deviation_s5[eta][METRIC_W-1:DEV_LOW_W]);
       end
       decision_s6   <= decision_s5;
       gain_shift_s6 <= gain_shift_s5;
     end
   end
 
-  // Stage 7: rounding
+  // Stage 7: product and rounding
   logic [SUM_W-1:0] rounding;
   logic [NUM_DEV-1:0][SUM_W-1:0] sum_s7;
   logic [STATE_W-1:0] decision_s7;
@@ -182,7 +197,9 @@ module brd_det_soft
   always_ff @(posedge clk) begin
     if (control_q[6].valid) begin
       for (int eta = 0; eta < NUM_DEV; eta++) begin
-        sum_s7[eta] <= SUM_W'(product_s6[eta]) + rounding;
+        sum_s7[eta] <= SUM_W'(part_s6[eta][0]) + (SUM_W'(part_s6[eta][1]) << DEV_LOW_W) +
+            (SUM_W'(part_s6[eta][2]) << GAIN_LOW_W) +
+            (SUM_W'(part_s6[eta][3]) << (GAIN_LOW_W + DEV_LOW_W)) + rounding;
       end
       decision_s7   <= decision_s6;
       gain_shift_s7 <= gain_shift_s6;
