@@ -199,8 +199,8 @@ define synth_summary
 grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' $(1)/synth.log
 grep -E '^Note: \[FLOW-04[0-6]\]' $(1)/synth.log
 grep -E '^ +[0-9]+ +[0-9.]+ +fakeram7_' $(1)/synth.log | awk '{ print "macros " $$3 " " $$1 }'
-grep -oE '^ *fakeram7_[0-9x]+ +\\?u_[a-z]+' $(1)/out/net.v | \
-  awk '{ sub(/^\\/, "", $$2); count[$$1 " in " $$2]++ } END { for (key in count) print "macros " key " " count[key] }' | sort
+grep -oE '^ *fakeram7_[0-9x]+ +\\?([a-z_]+\[[0-9]+\]\.)?u_[a-z]+' $(1)/out/net.v | \
+  awk '{ sub(/^\\/, "", $$2); sub(/^[a-z_]+\[[0-9]+\]\./, "", $$2); count[$$1 " in " $$2]++ } END { for (key in count) print "macros " key " " count[key] }' | sort
 grep -E '^Endpoint ' $(1)/synth.log
 endef
 
