@@ -16,10 +16,13 @@ STUDY_SOURCES := $(filter-out $(STUDY_MODEL_DIR)/src/brd_dpi%,$(sort $(wildcard 
 STUDY_HEADERS := $(sort $(wildcard $(STUDY_MODEL_DIR)/include/*.h))
 STUDY_OBJECTS := $(patsubst $(STUDY_MODEL_DIR)/src/%.c,$(STUDY_BUILD_DIR)/obj/%.o,$(STUDY_SOURCES))
 STUDY_DRIVER := $(STUDY_BUILD_DIR)/brd_study
+STUDY_DET_DRIVER := $(STUDY_BUILD_DIR)/brd_det_study
 
-.PHONY: study-driver
+.PHONY: study-driver study-det-driver
 
 study-driver: $(STUDY_DRIVER)
+
+study-det-driver: $(STUDY_DET_DRIVER)
 
 $(STUDY_BUILD_DIR)/obj/%.o: $(STUDY_MODEL_DIR)/src/%.c $(STUDY_HEADERS)
 	mkdir -p $(@D)
@@ -28,3 +31,7 @@ $(STUDY_BUILD_DIR)/obj/%.o: $(STUDY_MODEL_DIR)/src/%.c $(STUDY_HEADERS)
 $(STUDY_DRIVER): $(STUDY_MODEL_DIR)/study.c $(STUDY_OBJECTS) $(STUDY_HEADERS)
 	mkdir -p $(@D)
 	$(STUDY_CC) $(STUDY_ALL_CFLAGS) $(STUDY_MODEL_DIR)/study.c $(STUDY_OBJECTS) -o $@ $(STUDY_LDLIBS)
+
+$(STUDY_DET_DRIVER): $(STUDY_MODEL_DIR)/det_study.c $(STUDY_OBJECTS) $(STUDY_HEADERS)
+	mkdir -p $(@D)
+	$(STUDY_CC) $(STUDY_ALL_CFLAGS) $(STUDY_MODEL_DIR)/det_study.c $(STUDY_OBJECTS) -o $@ $(STUDY_LDLIBS)
