@@ -72,7 +72,7 @@ The detector's plan was reviewed the same way before its RTL, by a reviewer who 
 =====  ==========================================================  ==============  ==============================================  ==================================================
 row    failing case                                                severity        fix                                             covered by
 =====  ==========================================================  ==============  ==============================================  ==================================================
-D1     Three sample slots, and a forward pass that starts only on  target miss     Two sample slots per engine. The forward unit   ``perf`` (latency at most 600 cycles, 472
+D1     Three sample slots, and a forward pass that starts only on  target miss     Two sample slots per engine. The forward unit   ``perf`` (latency at most 600 cycles, 465
        a full slot: the input runs a window period ahead, and the                  starts on the first core beat of its window     measured) and the one-beat sector after a full
        last window of every full sector waits for the forward                      and follows the slicer's write pointer.         sector in ``framing``.
        pass of window 181 before its own, so its last output beat

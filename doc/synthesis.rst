@@ -106,41 +106,57 @@ The run has the cells, registers and macros of the last column of the table abov
 Layout at Z = 32, P = 8
 -----------------------
 
-``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk`` and the layout constraints of ``syn/pnr/brd_top.sdc``. The work folder is ``build/pnr``, and the routed netlist, which the equivalence check reads, is ``build/pnr/results/asap7/brd_top/base/6_final.v``. At this size the shipped RTL has 439,201 cells, 72,154 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +274.3 ps before repair. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in about an hour on four cores, so we do not split it into units.
+``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk`` and the layout constraints of ``syn/pnr/brd_top.sdc``. The work folder is ``build/pnr``, and the routed netlist, which the equivalence check reads, is ``build/pnr/results/asap7/brd_top/base/6_final.v``. At this size the shipped RTL has 439,201 cells, 72,154 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +274.3 ps before repair. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in under an hour on four cores, so we do not split it into units.
 
-The flow reads both ASAP7 corners (WC and BC) at every stage, keeps a halo of 2 um around the macros and sizes the core for 40% utilization, which gives a die of 721.9 um square. The macros take about 70% of the cell area, so the standard cells are spread thinly between them. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. The layout constraints are those of synthesis, with ``rst_n`` timed like the other inputs into the two flops of the reset synchronizer.
+The flow reads both ASAP7 corners (WC and BC) at every stage, keeps a halo of 2 um around the macros and sizes the core for 40% utilization, which gives a die of 721.9 um square. The macros take about 70% of the cell area, so the standard cells are spread thinly between them. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. After detailed routing a hook repairs timing once more on extracted wires and reroutes what it changed, aiming 10 ps past zero for hold.
 
-After the final report a hook (``syn/pnr/signoff_report.tcl``) works on the routed block with its wires extracted. It counts the signal nets that have no wires, checks that every port but ``clk`` has both a minimum and a maximum delay, and prints the worst setup, hold, recovery and removal slack at each corner with its endpoint, followed by the five worst endpoints of each path group. ``make pnr`` collects these figures, the router's DRC and antenna counts and the stage times, prints them, and fails on an open net, a DRC or antenna violation, a port without both delays, a negative slack, or a figure that it cannot find or read. ``make pnr-report`` does the same on the last run.
+Port timing
+~~~~~~~~~~~
 
-We made two attempts at a clean layout, and neither is clean. The first ran on the RTL before the counters were split, with the constraints above. The second ran on the RTL as it ships, with every port delay moved to a virtual clock that the router kept at the arrival of ``clk`` at the registers:
+The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours, so in the layout every port delay is taken against a virtual clock (``clk_ports``) whose source latency is fixed at 540 ps, the insertion delay that our tree gives most registers at WC. The delays themselves are those of synthesis. ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
 
-========================================  =============  ===========================  ============
-figure                                    first run      second run                   make target
-========================================  =============  ===========================  ============
-signal nets, without wires                532,280, none  not reached                  ``make pnr``
-router DRC violations                     0              10,808 when stopped          ``make pnr``
-antenna violations, nets and pins         0 and 0        not reached                  ``make pnr``
-ports without a minimum or maximum delay  none of 368    not reached                  ``make pnr``
-worst setup slack, WC                     -45.7 ps       not reached                  ``make pnr``
-worst setup slack, BC                     +835.3 ps      not reached                  ``make pnr``
-worst hold slack, WC                      +50.9 ps       not reached                  ``make pnr``
-worst hold slack, BC                      +8.0 ps        not reached                  ``make pnr``
-worst recovery slack, WC                  +799.0 ps      not reached                  ``make pnr``
-worst recovery slack, BC                  +1,377.5 ps    not reached                  ``make pnr``
-worst removal slack, WC                   +157.0 ps      not reached                  ``make pnr``
-worst removal slack, BC                   +72.6 ps       not reached                  ``make pnr``
-cell area after layout                    213,132 um2    not reached                  ``make pnr``
-run time of the layout stages             3,204 s        stopped after 51 minutes     ``make pnr``
-peak memory of a layout stage             6.8 GB         8.0 GB when stopped          ``make pnr``
-========================================  =============  ===========================  ============
+The budgets follow from the latency. An input leaves the neighbour at 540 ps plus its delay, at least 50 ps and at most 625 ps, and is captured at the tree's arrival at our register. At WC the tree arrives at about 510 to 600 ps, so an input path must take at most about 1,900 ps for setup, and hold needs only a few picoseconds of padding. At BC the tree arrives at about 300 to 360 ps, so an input has more than 200 ps of hold margin before any padding. An output must reach the port by 2,083 + 540 - 625 = 1,998 ps for setup, which leaves about 1,350 ps after the clock-to-output of a register at WC, and no earlier than 540 + 20 = 560 ps for hold. That hold budget is the cost of a single latency: at BC our registers launch at about 330 ps, so every output is padded by about 200 ps of hold buffers at BC, which cost about 450 ps of its setup margin at WC. The sign-off hook reads the latency back from the capture of an output and the launch of an input at each corner and for both searches, and ``make pnr`` fails unless every one equals the value set in the constraints.
 
-The first run is the best one. It misses setup at WC by 45.7 ps on the flop of ``apb_pslverr``, which the APB decode reaches from ``apb_paddr``. The ports are timed against ``clk`` at the port, while the tree reaches the registers about 527 ps later at WC, so every input path has to be about as slow as the tree to meet hold at BC. Hold repair put 18,253 buffers into the block after clock tree synthesis, and the 24 on the path from ``apb_paddr[5]`` took the decode past the clock. Its thinnest hold figure is +8.0 ps at BC, on a write-data pin of an extrinsic-buffer macro. That is less than half of the 20 ps that repair aims for on the global routes, and we would not call it enough. It is measured at the fast corner on extracted wires with propagated clocks, but the flow times no crosstalk and no on-chip variation, and these 8 ps are all that would be left for them.
+Timed against ``clk`` at the port instead, as in the first layouts, every input needed the whole insertion delay of the tree (about 527 ps) in hold buffers at BC, and those on the APB decode made it miss setup at WC by 45.7 ps.
 
-The second run removes the hold padding of the inputs, and clock tree synthesis added 842 hold buffers instead of 18,253. The router brackets the virtual clock between the soonest and the latest arrival of ``clk`` at a register, though, which was 479.7 to 1,208.3 ps on the global routes. The late side delays the capture of every output for hold by more than a nanosecond, so the outputs missed hold after the repair on the global routes by up to 666.9 ps (at ``m_axis_tdata[0]``), -63.1 ns in all. The late side also moved the launch of every input, and the APB writes into ``offset`` missed setup by 62.8 ps. Hold repair cannot mend the outputs without a nanosecond of buffers on each. The block was also far more crowded than in the first run: the first global routes overflowed by 984,350 tracks against 341,478, global routing took 578 s against 89 s, and detailed routing still had 10,808 violations after its fourth pass, against 1,445 after the third. We stopped the run there, because the hold misses at the outputs alone decided it. These two figures are those that the repair reports for the worse corner, on wires estimated from the global routes. The run has no final report, so the table has none of its figures.
+Clock tree
+~~~~~~~~~~
 
-The layout constraints in the repository are those of the first run, and the shipped RTL has not been laid out with them. The next attempt should time the ports against a virtual clock with a fixed source latency near the arrival of the tree at most registers, about 540 ps, and find out which registers see the clock at 1.21 ns.
+The tree of the shipped RTL has 12 levels and 2,074 buffers, with the leaves driving at most 64 pins. The table gives its insertion delay and skew as the router reported them, rising edges, from the earliest to the latest register or macro pin:
 
-An earlier layout, on the RTL before the APB response was registered, met the clock at WC by 65.0 ps on ``apb_pslverr``, which was then a path from input to output.
+=====================================  ===================  ===================  ============
+stage and wires                        WC                   BC                   make target
+=====================================  ===================  ===================  ============
+after clock tree synthesis, estimated  583 to 652 ps, 69    341 to 410 ps, 69    ``make pnr``
+after global routing, estimated        590 to 700 ps, 110   356 to 439 ps, 84    ``make pnr``
+after detailed routing, extracted      508 to 600 ps, 92    298 to 363 ps, 65    ``make pnr``
+=====================================  ===================  ===================  ============
+
+The last figure of each cell is the skew in ps. The routed figures come from the first run of the table below, timed on its routed design with extracted wires. Note that the routed tree at BC is about 60 ps faster than the estimate on global routes, which is why the outputs still missed hold after the repair on global routes and why the layout now repairs once more after detailed routing.
+
+In the earlier layout with the port clock following the tree, the router bracketed the port clock between 480 and 1,208 ps. We reran that setup up to global routing to find the late end. Clock tree synthesis built a tree of 20 levels and 3,866 buffers there, and warned that one leaf net (``clknet_leaf_0_clk``) had a slew of 797 ps. Its BUFx24 leaf sat 192 um away from its only sink, the clock pin of channel-buffer macro ``gen_buffer[1].gen_bank[7]`` of brd_in, and that pin was the latest of the whole tree. With the fixed port latency the tree is built without that mode, its largest slew at a register is 163 ps, and no pin is late by more than the skew above.
+
+Results
+~~~~~~~
+
+We made two attempts at a clean layout of the shipped RTL with the fixed port latency. The first ran the flow as it was. The second added the repair after detailed routing. Neither is clean:
+
+========================================  ================================  ================================  ============
+figure                                    first attempt                     second attempt                    make target
+========================================  ================================  ================================  ============
+router DRC violations                     1 short                           1 short                           ``make pnr``
+antenna violations, nets and pins         0 and 0                           0 and 0                           ``make pnr``
+hold buffers inserted                     10,982                            about 11,350                      ``make pnr``
+worst setup slack, extracted              +470.5 ps                         +468.1 ps                         ``make pnr``
+worst hold slack, extracted               -32.6 ps at BC on outputs         +11.1 ps                          ``make pnr``
+final report                              refused by the extraction         refused by the extraction         ``make pnr``
+run time of the layout stages             1,843 s                           2,840 s                           ``make pnr``
+peak memory of a layout stage             6.8 GB                            7.9 GB                            ``make pnr``
+========================================  ================================  ================================  ============
+
+Both runs end with the same short on M6, between the nets of write-data bits 50 and 51 of the channel-buffer macros. Each of these nets fans out from one inverter to nine macros of brd_in, whose pins sit next to each other in the narrow channels of the macro array. Detailed routing left it after 18 rounds, the router's own mending of markers could not remove it, and the reroutes of the repair after detailed routing left it too. The extraction of the final report then refuses the layout, so neither run has a final report, and the slacks above are those that the router's repair printed on its own extraction of the routed design (the first attempt's figures come from a timing run of its routed design outside the flow). Every other figure of sign-off is met in the second attempt. The next attempt should give the channels between the channel-buffer macros more room (a wider halo, or the macros of a buffer placed in one row) or spread the fan-out of the write data.
+
+The first layouts, with the ports against ``clk``, routed cleanly but missed setup at WC by 45.7 ps on ``apb_pslverr``, with a hold slack of +8.0 ps at BC (RTL before the counters were split). A run with the ports on a virtual clock that followed the tree missed hold at every output by up to 666.9 ps and was stopped in detailed routing.
 
 Equivalence and gate-level runs
 -------------------------------
@@ -179,7 +195,7 @@ While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the e
 What was run
 ------------
 
-The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships, with the ports on a virtual clock. The fourth was stopped at clock tree synthesis, when the router reported that its flow variable for that clock had no effect, and the fifth during detailed routing. The layout figures are those of the third and fifth runs. The equivalence checks and gate-level runs are given in the section before this one. The routed netlist has not been simulated.
+The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships, with the ports on a virtual clock. The fourth was stopped at clock tree synthesis, when the router reported that its flow variable for that clock had no effect, and the fifth during detailed routing. The layout figures are those of the third and fifth runs. Later, with the fixed port latency, one run stopped after clock tree synthesis to look at the tree, and two ran the whole flow, the attempts of the results table. The setup with the port clock following the tree was run again up to global routing to find its late pins. The routed design of the first attempt was also timed outside the flow with extracted wires, once as it was and once after a trial of the repair that the second attempt then ran inside the flow. The equivalence checks and gate-level runs are given in the section before this one. The routed netlist has not been simulated.
 
 Detector
 --------
