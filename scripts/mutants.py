@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw and run one-line RTL mutants.
+"""Draw and run one-line RTL mutants of the decoder or, with --design det, the detector.
 
 draw: picks lines with shuf from a fixed seed and appends rows to the table.
 run:  applies each selected row to a copy of rtl/ and runs its test there.
@@ -44,6 +44,17 @@ CONTROL_WORDS = re.compile(
     r"valid|ready|state|busy|start|stop|done|count|first|last|enable|release|"
     r"free|seq|iter|pointer|wait|stall|hold|limit|phase|pending|active|retry|rst_n")
 
+# Detector
+DET_TABLE = os.path.join(ROOT, "dv", "mutants", "det_mutants.tsv")
+DET_FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "bench", "list", "seed", "plusargs", "note"]
+DET_UNITS = ["in", "bmu", "acs", "engine", "out", "regs"]
+DET_ENGINE_PARTS = ["slots", "fwd", "bwd", "soft"]
+DET_CONTROL_WORDS = re.compile(
+    CONTROL_WORDS.pattern + r"|accept|open|close|commit|copy|issue|reserved|flight|fill|push|pop|take|"
+    r"abandon|wr_en|rd_en|written|step|window_end|final_beat|next_window|error|refused|legal|mapped|writable")
+DET_DEFAULT_TEST = ("brd_det_top_tb", "dv/det/cfg/default.f", "1", "+test=random +start_random")
+DET_SDC = "syn/brd_det_top.sdc"
+
 
 def unit_of(name):
     match = re.match(r"brd_([a-z]+)", name)
@@ -52,14 +63,33 @@ def unit_of(name):
     return None
 
 
-def candidate_lines():
+def det_unit_of(name):
+    match = re.match(r"brd_det_([a-z]+)\.sv$", name)
+    if not match:
+        return None
+    if match.group(1) in DET_ENGINE_PARTS:
+        return "engine"
+    return match.group(1) if match.group(1) in DET_UNITS else None
+
+
+def unit_files(design):
+    if design == "det":
+        folder = os.path.join("rtl", "det")
+        unit_for = det_unit_of
+    else:
+        folder = "rtl"
+        unit_for = unit_of
+    for name in sorted(os.listdir(os.path.join(ROOT, folder))):
+        unit = unit_for(name)
+        if name.endswith(".sv") and unit is not None:
+            yield unit, os.path.join(folder, name)
+
+
+def candidate_lines(design="decoder"):
     """Lines of unit RTL that one operator of the list can change."""
+    control_words = DET_CONTROL_WORDS if design == "det" else CONTROL_WORDS
     rows = []
-    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
-        unit = unit_of(name)
-        if not name.endswith(".sv") or unit is None:
-            continue
-        path = os.path.join("rtl", name)
+    for unit, path in unit_files(design):
         with open(os.path.join(ROOT, path)) as handle:
             lines = handle.read().split("\n")
         for number, text in enumerate(lines, 1):
@@ -74,7 +104,7 @@ def candidate_lines():
             mutated = mutate(code)
             if mutated is None:
                 continue
-            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            kind = "control" if control_words.search(code) else "data"
             rows.append((unit, kind, path, number, code.rstrip(), mutated.rstrip()))
     return rows
 
@@ -89,7 +119,7 @@ def mutate(code):
 
 def shuf(items, seed):
     """Order items with shuf from a fixed random source."""
-    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    source = os.path.join(ROOT, build_dir(), "mutants", "random_source")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
         handle.write((str(seed) * 4096).encode())
@@ -99,48 +129,78 @@ def shuf(items, seed):
     return [items[int(value)] for value in result.stdout.split()]
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def build_dir():
+    return os.environ.get("BUILD_DIR") or "build"
+
+
+def read_table(design="decoder"):
+    table = DET_TABLE if design == "det" else TABLE
+    if not os.path.exists(table):
         return []
-    with open(TABLE) as handle:
+    with open(table) as handle:
         return [row for row in csv.DictReader(
             (line for line in handle if not line.startswith("#")), delimiter="\t")]
 
 
-def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w") as handle:
-        handle.write("# One-line RTL faults, drawn by scripts/mutants.py draw. Rows are only added.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+def write_table(rows, design="decoder"):
+    table = DET_TABLE if design == "det" else TABLE
+    fields = DET_FIELDS if design == "det" else FIELDS
+    os.makedirs(os.path.dirname(table), exist_ok=True)
+    with open(table, "w") as handle:
+        if design == "det":
+            handle.write("# One-line RTL faults of the detector, drawn by scripts/mutants.py draw --design det."
+                         " Rows are only added.\n")
+        else:
+            handle.write("# One-line RTL faults, drawn by scripts/mutants.py draw. Rows are only added.\n")
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
             writer.writerow(row)
 
 
 def draw(args):
-    rows = read_table()
+    units = DET_UNITS if args.design == "det" else UNITS
+    rows = read_table(args.design)
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [line for line in candidate_lines() if (line[2], str(line[3])) not in taken]
+    pool = [line for line in candidate_lines(args.design) if (line[2], str(line[3])) not in taken]
     added = []
     for kind in ("control", "data"):
         want = args.count // 2 if kind == "control" else args.count - args.count // 2
         per_unit = {unit: [line for line in pool if line[0] == unit and line[1] == kind]
-                    for unit in UNITS}
+                    for unit in units}
         order = {unit: shuf(lines, f"{args.seed}-{kind}-{unit}") for unit, lines in per_unit.items()}
+        if args.design == "det":
+            # The detector units differ in size by a factor of forty, so each
+            # unit gets one line of the kind and the rest follow the line count.
+            for unit in units:
+                if want > 0 and order[unit]:
+                    added.append(order[unit].pop(0))
+                    want -= 1
+            rest = [line for unit in units for line in order[unit]]
+            added.extend(shuf(rest, f"{args.seed}-{kind}")[:max(want, 0)])
+            continue
         # round-robin over units so every unit gets its share
         while want > 0 and any(order.values()):
-            for unit in UNITS:
+            for unit in units:
                 if want > 0 and order[unit]:
                     added.append(order[unit].pop(0))
                     want -= 1
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     for unit, kind, path, number, old, new in added:
-        rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
-                     "old": old.strip(), "new": new.strip(), "cfg": args.cfg, "test": args.test,
-                     "seed": args.test_seed, "plusargs": "+start_random"})
+        row = {"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
+               "old": old.strip(), "new": new.strip()}
+        if args.design == "det":
+            bench, flist, seed, plusargs = DET_DEFAULT_TEST
+            row.update({"bench": args.bench or bench, "list": args.list or flist,
+                        "seed": args.test_seed or seed, "plusargs": args.plusargs or plusargs})
+        else:
+            row.update({"cfg": args.cfg, "test": args.test, "seed": args.test_seed or "1",
+                        "plusargs": "+start_random"})
+        rows.append(row)
         next_id += 1
-    write_table(rows)
-    print(f"drew {len(added)} rows into {os.path.relpath(TABLE, ROOT)}")
+    write_table(rows, args.design)
+    table = DET_TABLE if args.design == "det" else TABLE
+    print(f"drew {len(added)} rows into {os.path.relpath(table, ROOT)}")
     return 0
 
 
@@ -165,6 +225,146 @@ def apply(row, target):
     with open(os.path.join(target, "brd_units.f"), "w") as handle:
         handle.write(re.sub(r"^rtl/", target + "/rtl/", units, flags=re.M))
     return True
+
+
+def redirect_list(path, target, flat):
+    """Inline a file list and its -f includes, pointing every rtl/ path at the copy."""
+    with open(os.path.join(ROOT, path)) as handle:
+        for text in handle:
+            line = text.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-f "):
+                redirect_list(line[3:].strip(), target, flat)
+                continue
+            flat.append(re.sub(r"^(\+incdir\+)?rtl/", lambda match: (match.group(1) or "") + target + "/rtl/",
+                               line))
+
+
+def rtl_folder():
+    return os.path.join(ROOT, "rtl")
+
+
+def apply_det(row, target):
+    """Copy rtl/ into target and apply a detector row there, near its recorded line."""
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(rtl_folder(), os.path.join(target, "rtl"))
+    path = os.path.join(target, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    recorded = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines)
+               if text.split("//")[0].strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda candidate: abs(candidate - recorded))
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    if row["list"].endswith(".f"):
+        flat = []
+        redirect_list(row["list"], target, flat)
+        with open(os.path.join(target, os.path.basename(row["list"])), "w") as handle:
+            handle.write("\n".join(flat) + "\n")
+    return True
+
+
+def prove_det(row, name, target, timeout):
+    """Synthesize the mutated module alone and prove the netlist equal to the original RTL."""
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    package = os.path.join("rtl", "det", "brd_det_pkg.sv")
+    for list_name, folder in (("mutant.f", os.path.join(target, "rtl")), ("reference.f", rtl_folder())):
+        with open(os.path.join(target, list_name), "w") as handle:
+            for source in (package, row["file"]):
+                handle.write(os.path.join(folder, os.path.relpath(source, "rtl")) + "\n")
+    log = os.path.join(target, "run.log")
+    common = [f"TOP={top}", f"SYN_SDC={DET_SDC}", f"BUILD_DIR={target}/build", "JOBS=2"]
+    started = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["make", "--no-print-directory", "synth",
+                                     f"DEFAULT_RTL_LISTS={target}/mutant.f"] + common,
+                                    cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+            if result.returncode != 0:
+                return f"FAIL {name}: synthesis of the mutant failed, see {log}"
+            # -o keeps the mutant netlist; the reference is the original RTL
+            result = subprocess.run(["make", "--no-print-directory", "-o", "synth", "equiv",
+                                     f"DEFAULT_RTL_LISTS={target}/reference.f"] + common,
+                                    cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"FAIL {name}: wall-clock time-out, no proof"
+    if result.returncode != 0:
+        return f"FAIL {name}: not proved equivalent, see {log}"
+    return f"PASS {name}: proved equivalent to {top} in {time.time() - started:.0f} s"
+
+
+def prove_det_formal(row, name, target, timeout):
+    """Prove the mutated module equal to the original in a miter, by k-induction from reset."""
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    folder = os.path.join(target, "formal")
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(target, row["file"])) as handle:
+        mutant = re.sub(rf"^module {top}$", f"module {top}_mutant", handle.read(), flags=re.M)
+    with open(os.path.join(folder, f"{top}_mutant.sv"), "w") as handle:
+        handle.write(mutant)
+    sources = [os.path.join(rtl_folder(), "det", "brd_det_pkg.sv"),
+               os.path.join(rtl_folder(), os.path.relpath(row["file"], "rtl")),
+               os.path.join(folder, f"{top}_mutant.sv"), os.path.join(ROOT, row["list"])]
+    miter = os.path.splitext(os.path.basename(row["list"]))[0]
+    with open(os.path.join(folder, "proof.sby"), "w") as handle:
+        handle.write("[options]\nmode prove\ndepth {}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n".format(row["seed"]))
+        handle.write("read_slang {} --top {}\n".format(" ".join(os.path.basename(path) for path in sources), miter))
+        handle.write(f"prep -top {miter}\nflatten\nopt -full\n\n[files]\n")
+        handle.write("\n".join(sources) + "\n")
+    log = os.path.join(target, "run.log")
+    started = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run([os.environ.get("SBY", "sby"), "-f", "proof.sby"], cwd=folder,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"FAIL {name}: wall-clock time-out, no proof"
+    with open(log) as handle:
+        text = handle.read()
+    if result.returncode != 0 or "DONE (PASS" not in text:
+        return f"FAIL {name}: not proved equivalent, see {log}"
+    return f"PASS {name}: proved equivalent to {top} at depth {row['seed']} in {time.time() - started:.0f} s"
+
+
+def run_det(row, timeout):
+    """Detector row: its bench and file list run as a unit test on the copy, or its proof."""
+    test = f"{row['bench']} {os.path.basename(row['list'])} {row['seed']} {row['plusargs']}".strip()
+    name = f"detector mutant {row['id']} ({row['unit']} {row['file']}:{row['line']})"
+    target = os.path.join(ROOT, build_dir(), "mutants", "det", f"m{row['id']}")
+    if row["bench"] == "waived":
+        return f"WAIVED {name}: {row['note']}"
+    if not apply_det(row, target):
+        return f"FAIL {name}: the line is gone"
+    if row["bench"] == "equivalence":
+        return prove_det(row, name, target, timeout)
+    if row["bench"] == "formal":
+        return prove_det_formal(row, name, target, timeout)
+    log = os.path.join(target, "run.log")
+    started = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(
+                ["make", "--no-print-directory", "unit", f"TB={row['bench']}",
+                 f"FLIST={target}/{os.path.basename(row['list'])}", f"SEED={row['seed']}",
+                 f"PLUSARGS={row['plusargs']}", f"BUILD_DIR={target}/build"],
+                cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"FAIL {name}: wall-clock time-out, which is no kill"
+    with open(log) as handle:
+        text = handle.read()
+    seconds = time.time() - started
+    if re.search(r"^testbench build failed", text, re.M):
+        return f"FAIL {name}: does not build"
+    if "time-out after" in text:
+        return f"FAIL {name}: wall-clock time-out, which is no kill"
+    if result.returncode != 0:
+        return f"PASS {name}: killed by {test} in {seconds:.0f} s"
+    return f"FAIL {name}: survived {test}"
 
 
 def run_one(row, timeout):
@@ -197,8 +397,8 @@ def run_one(row, timeout):
 
 
 def run(args):
-    rows = read_table()
-    units = set(args.units.split(",")) if args.units else set(UNITS)
+    rows = read_table(args.design)
+    units = set(args.units.split(",")) if args.units else set(DET_UNITS if args.design == "det" else UNITS)
     selected = [row for row in rows if row["unit"] in units]
     if args.ids:
         wanted = set(args.ids.split(","))
@@ -207,12 +407,17 @@ def run(args):
         print("no mutants selected")
         return 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout), selected))
+        runner = run_det if args.design == "det" else run_one
+        results = list(pool.map(lambda row: runner(row, args.timeout), selected))
     for line in results:
         print(line)
     killed = sum(1 for line in results if line.startswith("PASS"))
-    survived = len(results) - killed
-    print(f"{killed} killed, {survived} survived")
+    waived = sum(1 for line in results if line.startswith("WAIVED"))
+    survived = len(results) - killed - waived
+    if waived:
+        print(f"{killed} killed or proved equivalent, {waived} waived, {survived} survived")
+    else:
+        print(f"{killed} killed, {survived} survived")
     return 0 if survived == 0 else 1
 
 
@@ -224,12 +429,17 @@ def main():
     draw_parser.add_argument("--seed", default="brd")
     draw_parser.add_argument("--cfg", default="z32_p8")
     draw_parser.add_argument("--test", default="mixed")
-    draw_parser.add_argument("--test-seed", default="1")
+    draw_parser.add_argument("--test-seed", default="")
+    draw_parser.add_argument("--bench", default="")
+    draw_parser.add_argument("--list", default="")
+    draw_parser.add_argument("--plusargs", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    for command_parser in (draw_parser, run_parser):
+        command_parser.add_argument("--design", choices=("decoder", "det"), default="decoder")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
