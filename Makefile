@@ -48,6 +48,8 @@ KNOWN_ISSUES ?= dv/tests/known_issues.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 # Units whose share of the mutant table runs in make test
 MUTANT_UNITS ?= in mem vnu cnu sched term out
+DET_MUTANT_TABLE ?= dv/mutants/det_mutants.tsv
+DET_MUTANT_UNITS ?= in bmu acs engine out regs
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 900
@@ -58,7 +60,7 @@ include tools/flow.mk
 # Testbench sources, for rebuilds
 SOURCE_DIRS := $(sort rtl dv $(dir $(DEFAULT_CFG_LIST) $(UNITS_LIST) $(TB_LIST) $(CHECKERS_LIST) $(FLIST)))
 SIM_SOURCES := $(sort $(shell find $(SOURCE_DIRS) -type f \( -name '*.sv' -o -name '*.svh' \
-  -o -name '*.v' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) -not -name study.c 2>/dev/null)) \
+  -o -name '*.v' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) -not -name study.c -not -name det_study.c 2>/dev/null)) \
   Makefile tools/flow.mk
 
 plusargs_tag = $(if $(strip $(1)),_$(shell printf '%s' '$(strip $(1))' | md5sum | cut -c1-8))
@@ -108,7 +110,7 @@ help:
 	echo "make pnr             synthesis and layout of Z = 32, P = 8 at both corners"
 	echo "make pnr-report      figures of the last make pnr, checked again"
 	echo "make equiv-routed    equivalence of the routed netlist of make pnr with the RTL"
-	echo "make mutants         every row of the mutant table against its test"
+	echo "make mutants         every row of the decoder's and the detector's mutant tables against its test"
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
@@ -118,6 +120,10 @@ help:
 	echo "make det-lint        Verilator and slang on the detector's shipped build"
 	echo "make det-elab        synthesis read of the detector (latches, loops, drivers)"
 	echo "make det-vunit-build TB=bench FLIST=list.f, then det-vunit-run SEED=n   detector unit bench in Verilator"
+	echo "make det-synth       synthesis of the detector at the slow corner (det-synth-report for its figures)"
+	echo "make det-perf        200 back-to-back detector sectors: cycles a sector and latency"
+	echo "make det-fer         sector failure rate of the detector chains through the decoder's model"
+	echo "make det-wordlength  detector word lengths against its float model"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -229,7 +235,10 @@ equiv: synth
 	$(call equiv_run,$(TOP),$(DEFAULT_RTL_LISTS),$(BUILD_DIR)/syn,net.v,synth)
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	status=0; \
+	python3 scripts/mutants.py run --jobs $(JOBS) || status=1; \
+	python3 scripts/mutants.py run --design det --jobs $(JOBS) || status=1; \
+	exit $$status
 
 # Studies of the fixed-point model against the float model, outside CI
 include dv/model/study.mk
@@ -333,6 +342,16 @@ if [ -f $(MUTANT_TABLE) ]; then \
   done < $(MUTANT_TABLE); \
 else \
   item 39-mutant-table "mutant table" "echo missing file $(MUTANT_TABLE); exit 1" "" 10; \
+fi; \
+if [ -f $(DET_MUTANT_TABLE) ]; then \
+  while IFS=$$'\t' read -r id unit rest; do \
+    case "$$id" in ''|id|\#*) continue;; esac; \
+    if [[ " $(DET_MUTANT_UNITS) " != *" $$unit "* ]]; then continue; fi; \
+    item 41-det-mutant-$$(printf '%03d' $$id) "detector mutant $$id ($$unit)" \
+      "python3 scripts/mutants.py run --design det --ids $$id --jobs 1" "" $$(( $$run_limit + $$build_limit )); \
+  done < $(DET_MUTANT_TABLE); \
+else \
+  item 39-det-mutant-table "detector mutant table" "echo missing file $(DET_MUTANT_TABLE); exit 1" "" 10; \
 fi
 endef
 

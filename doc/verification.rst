@@ -622,3 +622,53 @@ latency, mean                         reported             464.8 cycles
 The steady figure equals the engine rate of the design, 190 windows of W + A = 224 cycles shared by 8 engines. Because 190 windows are not a multiple of 8, the periods of single sectors can differ from it a little, and a short run need not read exactly 5,320. The run simulates 1,064,564 cycles and took 58 s to 61 s of wall-clock time on a shared machine. The 12-sector line of the test list measured 5,319.3 cycles per sector in steady state, 5,353.7 over the whole run and a worst latency of 465 cycles, in about 10 s.
 
 Only the shipped configuration is checked against the targets. At other configurations the test prints its figures and checks only the idle input and the held output (a 12-sector run at s6_w64_e2 gave 640.0 cycles per sector and 178 cycles of latency). The performance test was not run in Verilator.
+
+Detector mutants
+----------------
+
+The detector keeps its own table of 30 one-line faults, ``dv/mutants/det_mutants.tsv``, spread over brd_det_in, brd_det_bmu, brd_det_acs, the engine (brd_det_engine with brd_det_slots, brd_det_fwd, brd_det_bwd and brd_det_soft), brd_det_out and brd_det_regs. ``scripts/mutants.py draw --design det`` drew the lines with shuf from the seed ``brd-det``, once the engine ran at W + A cycles a window, and the table was committed before any row was run. Later draws only add rows.
+
+A candidate line is one that an operator of the decoder's fixed list can change, leaving out declarations, ``for`` headers, generate labels, assertions and system tasks. A line that names a handshake, counter, pointer, state, enable or reset counts as control logic, and any other as data. Half the rows are of each kind. The units differ in size far more than the decoder's (4 candidate lines in brd_det_acs, 145 in the engine), so each unit first gets one line of each kind where it has one, and the remaining rows of that kind are drawn from all units together.
+
+=========  ====  =======  ====  ===============  =================  ======
+unit       rows  control  data  killed by tests  proved equivalent  waived
+=========  ====  =======  ====  ===============  =================  ======
+in         6     3        3     5                0                  1
+bmu        4     1        3     2                2                  0
+acs        2     1        1     2                0                  0
+engine     13    8        5     11               1                  1
+out        2     1        1     2                0                  0
+regs       3     1        2     3                0                  0
+total      30    15       15    25               3                  2
+=========  ====  =======  ====  ===============  =================  ======
+
+A row names its test the way a line of ``dv/tests/det_top.list`` or ``dv/tests/det_units.list`` does (bench, file list, seed and plusargs). ``scripts/mutants.py run --design det`` copies ``rtl/`` into the build folder, applies the row at the line nearest its recorded one that still holds the old text, points the file list at the copy and runs the test with ``make unit``. The row is killed when the test fails, whether by the scoreboard, a bound checker or the cycle watchdog. A wall-clock time-out is not a kill, and a row whose line is gone fails. ``make test`` and ``make ci`` run every row as an item of its own (``41-det-mutant-<id>``, for the units in ``DET_MUTANT_UNITS``), and ``make mutants`` runs both tables.
+
+Two other kinds of row hold a proof instead of a test. An ``equivalence`` row synthesizes the mutated module alone and has the equivalence checker prove the netlist equal to the original RTL of that module (``make synth``, then ``make equiv`` with the module as top). A ``formal`` row proves the mutated module equal to the original in a miter (``dv/mutants/brd_det_bmu_miter.sv``) with SymbiYosys, by k-induction from reset at the depth in the seed column. The miter compares ``out_valid`` in every cycle and the branch metrics under ``out_valid``, because the recursions read them only then. A ``waived`` row carries its reason in the last column.
+
+Results
+~~~~~~~
+
+Every row was run with ``scripts/mutants.py run --design det``, the command behind each ``make test`` item. With the default test (``brd_det_top_tb``, default configuration, ``+test=random``, seed 1) 24 rows were killed, 15 of them by a bound checker, 7 by the scoreboard and 2 by the watchdog. Row 21 (the default arm of the read decode in brd_det_regs made a hit) survived ``random``, which never reads an unmapped address, and is killed by ``regs`` with seed 8, the line of ``dv/tests/det_top.list`` that does. No new test was needed. The other five survivors change no behaviour.
+
+==  ==============================================  ==========================================================================================
+id  fault                                           outcome
+==  ==============================================  ==========================================================================================
+17  ``sum > METRIC_LIMIT`` made ``>=`` in the       proved equivalent. METRIC_LIMIT equals BM_MAX (255), so a sum of exactly 255 gives 255
+    saturation of brd_det_bmu                       either way.
+25  ``scaled > REL_MAX`` made ``>=`` in the         proved equivalent, for the same reason with REL_MAX (63).
+    saturation of brd_det_soft
+30  the distance limit of brd_det_bmu lowered by    proved equivalent by k-induction at depth 8. DMAX drops from 1,024 to 1,022, and every
+    two (``root - 1`` for ``root + 1``)             distance from 1,022 up squares to at least 255 after the shift of 12, so the metric
+                                                    saturates at BM_MAX with either limit. The equivalence checker gave no verdict on this
+                                                    row within 15 minutes, where the distance and square registers change width.
+11  reset value of ``last_pm`` in brd_det_bwd       waived. The flag reaches the engine only through the window-done pulse of brd_det_soft,
+    made 1                                          which also needs the valid flag of the same stage, reset to 0, and it is loaded on the
+                                                    first clock after reset. The checker found the two modules different, because
+                                                    ``soft_last`` is a port of brd_det_bwd and reads 1 in reset.
+26  reset value of ``sector_bank`` in brd_det_in    waived. The register is read only while a sector is active, and the first beat of a
+    made 1                                          sector, the one that makes it active, loads it. The checker gave no verdict after
+                                                    512 s, because it found no relation between the two registers.
+==  ==============================================  ==========================================================================================
+
+As a control, row 28 (``filter - mean`` made ``filter + mean`` in brd_det_bmu) was run through both proofs. The equivalence checker found it different, and the miter failed its base case at step 6. On a shared 8-core machine a simulation row takes 7 s to 15 s with its build, an equivalence row about 30 s and the k-induction of row 30 about 5 minutes. The rows were drawn from the RTL before the timing changes to brd_det_bmu, brd_det_slots and brd_det_soft, and every row was run again after them with the results above. Rows 17, 25 and 28 moved to new line numbers and were found by their text.
