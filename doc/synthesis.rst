@@ -173,7 +173,7 @@ An x of the RTL is free in both jobs, so the netlist must agree whatever value i
 * the ``mixed`` test of the top-level testbench (seed 15), with every output beat and status compared bit for bit with the C model. The testbench and its cover points probe two ports of ``brd_term`` (``term_sched_start`` and ``term_sched_stop``), which the flat netlist does not have. The gate-level build binds a stand-in named ``u_term`` into ``brd_top`` that holds both low (``dv/gls/brd_gls_term_probe.sv``), so the testbench runs unchanged, but the tests that wait for these pulses (``reg_decode`` and the performance runs) cannot run on a netlist.
 * ``dv/gls/brd_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LIMIT in the first cycle out of reset and then streams one sector of random symbols through the block, with its output taken at once. In every cycle from the first after the synchronizer releases until the end of the run it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known. In reset it checks that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. The data registers have no reset, so ``m_axis_tdata`` is unknown in the first cycle out of reset, and the run fails if it is not, because it would then not have started from unknown values.
 
-The runs below were made on a shared 8-core machine with at most four threads each. The synthesized netlists come from the RTL as it ships. The routed netlist comes from the layout of the RTL before the counters were split (see above), and was checked against that RTL, because the layout of the shipped RTL had not finished.
+The runs below were made on a shared 8-core machine with at most four threads each. The synthesized netlists come from the RTL as it ships. The routed netlist comes from the second layout attempt of the RTL as it ships, whose one short keeps it from being clean (see above). It is checked all the same, because it holds every change that placement, the tree and the repairs made.
 
 =======================================  ============================  ==============================  ===============  =====================
 run                                      netlist                       result                          run time         make target
@@ -181,8 +181,8 @@ run                                      netlist                       result   
 synthesis of the shipped size            Z = 304, P = 16               1,076,588 cells                 464 s            ``make equiv``
 equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  933 s, 9.0 GB    ``make equiv``
 equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  1,021 s, 8.8 GB  ``make equiv``
-equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   917 s, 8.7 GB    ``make equiv-routed``
-equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   557 s, 9.0 GB    ``make equiv-routed``
+equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   199 s            ``make equiv-routed``
+equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   319 s            ``make equiv-routed``
 synthesis of Z = 32, P = 8               Z = 32, P = 8                 439,201 cells                   318 s            ``make gls``
 top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    24 s             ``make gls``
 control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      14 s             ``make gls``
