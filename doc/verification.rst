@@ -586,6 +586,29 @@ total      1,468 of 1,468     564 of 564
 
 Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected.
 
+Detector testbench
+------------------
+
+The detector has a testbench of its own, written from :doc:`det_interface` without the RTL bodies. ``brd_det_top_tb`` drives sectors with random input idles and takes the output with random back-pressure. Its scoreboard runs each sector through the detector's fixed-point C model, with the parameter set that the bank rules give the sector, and compares every output beat, tuser and tlast bit for bit. The bank of each sector is predicted from port events alone (windows open with their first core beat and leave with their last output beat, and the copy follows the counts as registers), and an APB model predicts every read and PSLVERR from its setup cycle. A cycle watchdog, scaled from the figures of 5,700 cycles a sector and 600 cycles of latency, fails a hung run.
+
+The configurations are the shipped one and four smaller ones, each a file list in ``dv/det/cfg``:
+
+==============  ========  ===  ==  =  ======
+configuration   SAMPLE_W  W    A   E  N_BITS
+==============  ========  ===  ==  =  ======
+default         8         192  32  8  36,480
+s6_w64_e2       6         64   16  2  1,024
+s7_w96_e3       7         96   20  3  2,000
+s8_w128_e5      8         128  24  5  4,096
+s6_w48_e8       6         48   12  8  776
+==============  ========  ===  ==  =  ======
+
+The tests of ``dv/tests/det_top.list`` are ``random`` (at every configuration), ``framing`` (early and missing tlast, a one-beat sector, a sector shorter than a window, a one-beat sector after a full one), ``saturated`` (a long stretch of samples at the largest value, row D3), ``gain_change`` (row D4), ``commit_one_beat`` and ``commit_first_beat`` (row D2, two commits around a one-beat sector and a commit or copy in the cycle of a first beat), ``commit_pending`` (a second commit and shadow writes while pending), ``regs`` and ``counters`` (every register, legal and illegal accesses, partial strobes, CLEAR in the cycle a sector is counted), ``reset_mid`` (reset in mid-sector, then an APB access and a beat in the first cycle after it) and ``perf``. Most runs start from a random state. ``brd_det_chain_tb`` feeds the detector's output straight into brd_top at the shipped sizes and checks the decoded output and status against the decoder's model fed by the detector's model.
+
+``brd_det_engine_tb`` tests the engine alone against the model, playing the slicer and the merge with writes far ahead of the forward pass or just in front of it, opens and closes at every allowed time, both banks, one-beat windows, windows shorter than A, saturated samples, a slow reader and a reset in mid-traffic. It also checks that a window takes at most W + A cycles in steady state. Its lines in ``dv/tests/det_units.list`` also run in Verilator.
+
+The bound checkers of ``dv/det/checkers`` hold the unit rules: the stream handshakes, slot ownership (no sample slot, alpha buffer or output slot written while in use), windows opened, closed and merged in order, no bank written while it has a window in flight, the candidate bound and the state spread of every recursion step (row D3), and the saturation of every reliability.
+
 Detector performance
 --------------------
 
