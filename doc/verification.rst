@@ -582,7 +582,7 @@ shared     17 of 17           9 of 9
 total      1,468 of 1,468     564 of 564
 =========  =================  =================
 
-"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 189 cover points were hit: 144 covergroup bins and 4 cover properties of the testbench, and 41 cover statements of the checkers. A checker that is bound in a unit bench as well as at the top (brd_cnu, brd_vnu) is counted once for each.
+"shared" is brd_pkg, brd_ram_sp and brd_rst_sync. All 189 cover points were hit in that run: 144 covergroup bins and 4 cover properties of the testbench, and 41 cover statements of the checkers, with a checker that is bound in a unit bench as well as at the top (brd_cnu, brd_vnu) counted once for each. The last run of ``make ci`` counted 178 cover points, 144 covergroup bins and 34 cover statements, all hit. The 11 fewer statements match the cover statements of the brd_cnu and brd_vnu checkers counted once, but why the count changed has not been looked into.
 
 Full line and branch coverage here means that every procedural block and every arm was entered at least once. It does not show that every condition term or bit was exercised, because toggle and expression coverage are not collected.
 
