@@ -6,14 +6,14 @@ The fixed-point windowed detector, which the RTL matches bit for bit, must stay 
 =================================  ===============
 chain                              SNR at FER 1e-3
 =================================  ===============
-float full-sector detector         9.634 dB
-fixed-point windowed detector      9.644 dB
-fixed-point, all eight sets alike  10.034 dB
-gap, fixed less float              0.010 dB
-gain of the pattern dependence     0.390 dB
+float full-sector detector         9.642 dB
+fixed-point windowed detector      9.654 dB
+fixed-point, all eight sets alike  10.035 dB
+gap, fixed less float              0.012 dB
+gain of the pattern dependence     0.381 dB
 =================================  ===============
 
-The gap is far inside the 0.2 dB limit. These figures come from 4,000 sectors a point, not the 20,000 that the target asks for (see What was run), so each crossing rests on a few failures and is good to about 0.02 dB. Noise prediction that depends on the data pattern gains 0.39 dB over one predictor for all patterns.
+The gap is far inside the 0.2 dB limit. These figures come from 20,000 sectors a point, so each crossing rests on 11 to 23 failures at its upper point. Noise prediction that depends on the data pattern gains 0.38 dB over one predictor for all patterns.
 
 Chains
 ------
@@ -46,30 +46,27 @@ The driver is ``brd_det_study`` (``dv/model/det_study.c``). It runs the sectors 
 Curves
 ------
 
-With 4,000 sectors a point:
+With 20,000 sectors a point:
 
 =====  ========  ========  ========  ==========  ============  ============
 chain  SNR (dB)  failures  FER       iterations  detector SER  detector BER
 =====  ========  ========  ========  ==========  ============  ============
-fixed  9.60      32        8.00e-03  3.97        5.342e-02     2.441e-02
-fixed  9.65      3         7.50e-04  3.43        5.177e-02     2.370e-02
-fixed  9.68      0         0         3.24        5.081e-02     2.331e-02
-float  9.60      18        4.50e-03  3.84        5.314e-02     2.425e-02
-float  9.65      2         5.00e-04  3.36        5.149e-02     2.354e-02
-float  9.68      0         0         3.18        5.051e-02     2.312e-02
-alike  10.00     17        4.25e-03  3.86        5.256e-02     2.245e-02
-alike  10.05     2         5.00e-04  3.40        5.099e-02     2.181e-02
-alike  10.10     0         0         3.19        4.987e-02     2.140e-02
-alike  10.15     0         0         2.99        4.835e-02     2.077e-02
+fixed  9.60      171       8.55e-03  3.99        5.336e-02     2.438e-02
+fixed  9.65      23        1.15e-03  3.43        5.171e-02     2.367e-02
+fixed  9.70      4         2.00e-04  3.14        5.011e-02     2.299e-02
+float  9.60      137       6.85e-03  3.87        5.308e-02     2.421e-02
+float  9.65      14        7.00e-04  3.36        5.144e-02     2.351e-02
+alike  10.00     78        3.90e-03  3.86        5.256e-02     2.245e-02
+alike  10.05     11        5.50e-04  3.40        5.098e-02     2.180e-02
 =====  ========  ========  ========  ==========  ============  ============
 
-The waterfall is very steep. The FER falls by about a decade every 0.05 dB, so the interpolation between 9.60 and 9.65 dB moves little even when a failure count is off by half. Doubling the upper count of the fixed chain would move its crossing up by 0.018 dB, and halving it would move it down by 0.010 dB. The crossings use the points at 9.60 and 9.65 dB (10.00 and 10.05 dB for the alike chain). The points with no failures only close the bracket. No sector converged to a wrong codeword.
+The waterfall is very steep. The FER falls by about a decade every 0.05 dB, so an interpolation between two points 0.05 dB apart moves little even when a failure count is off by half. The fixed chain crosses between 9.65 and 9.70 dB, the float chain between 9.60 and 9.65 dB and the alike chain between 10.00 and 10.05 dB. The run with 4,000 sectors a point described below gave 9.644, 9.634 and 10.034 dB, within 0.01 dB of these.
 
-The detector ahead of the decoder shows the same order. At 9.60 dB the fixed-point detector has 0.5% more symbol errors than the float detector, which is 0.01 dB on the slope of its SER (see :doc:`det_wordlength`), and the decoder turns that into 32 failures against 18 on the same sectors. The chain needs between 3 and 4 iterations on average near the crossing, well below the limit of 20.
+The detector ahead of the decoder shows the same order. At 9.60 dB the fixed-point detector has 0.5% more symbol errors than the float detector, which is 0.01 dB on the slope of its SER (see :doc:`det_wordlength`), and the decoder turns that into 171 failures against 137 on the same sectors. The chain needs between 3 and 4 iterations on average near the crossing, well below the limit of 20.
 
-The alike chain is trained on the pooled noise of all patterns, so its predictor and deviation fit none of them well. Runs of equal bits have no jitter and transitions have a lot, and one metric for both costs 0.39 dB at the decoder's output.
+The alike chain is trained on the pooled noise of all patterns, so its predictor and deviation fit none of them well. Runs of equal bits have no jitter and transitions have a lot, and one metric for both costs 0.38 dB at the decoder's output.
 
 What was run
 ------------
 
-``make det-fer`` was run once at 4,000 sectors a point (``python3 scripts/det_fer.py --sectors 4000`` with the fixed and float grids at 9.60, 9.65 and 9.68 dB). Its ten points took 1,000 s on the eight threads of a shared host whose load was well above its core count throughout. At that rate the 20,000 sectors a point of the target would take about 85 minutes, more than the hour we allow a study, so the target's count of sectors was not run. The script keeps 20,000 as its default, and a full run reuses nothing from the short one, because the sector count is part of every cache key.
+The figures above come from one run of the script at the target's 20,000 sectors a point, with the grids started next to the crossings (``python3 scripts/det_fer.py --sectors 20000 --fixed-snr 9.6 9.65 --float-snr 9.6 9.65 --alike-snr 10.0 10.05``), which is ``make det-fer`` with a shorter starting grid. The fixed chain added its point at 9.70 dB itself. Its seven points took 1,340 s on eight threads. An earlier run at 4,000 sectors a point (``--sectors 4000``, fixed and float grids at 9.60, 9.65 and 9.68 dB) took 1,000 s for ten points on a heavily loaded host and gave the crossings quoted under Curves.
