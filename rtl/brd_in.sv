@@ -92,12 +92,11 @@ module brd_in
   logic [NUM_CH_BUF-1:0] busy_clear;
   ch_sym_t [1:0] ingest_symbol;
 
-  // Write stage
-  logic write_valid_s1;
-  buf_t write_buffer_s1;
-  logic [CH_ADDR_W-1:0] write_word_s1;
-  logic [PAIR_W-1:0] write_pair_s1;
-  ch_sym_t [1:0] write_symbol_s1;
+  // Write stage of each buffer
+  logic [NUM_CH_BUF-1:0] write_valid_s1;
+  logic [NUM_CH_BUF-1:0][CH_ADDR_W-1:0] write_word_s1;
+  logic [NUM_CH_BUF-1:0][PAIR_W-1:0] write_pair_s1;
+  ch_sym_t [NUM_CH_BUF-1:0][1:0] write_symbol_s1;
   logic close_valid_s1;
   buf_t close_buffer_s1;
   tag_t close_tag_s1;
@@ -183,15 +182,13 @@ module brd_in
 
   assign in_out_buffer_busy = buffer_busy;
 
-  // Write stage valids
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_valid_s1 <= 1'b0;
       close_valid_s1 <= 1'b0;
       in_term_load_valid <= 1'b0;
       in_term_ready_valid <= 1'b0;
     end else begin
-      write_valid_s1 <= beat_step;
       close_valid_s1 <= sector_close;
       in_term_load_valid <= ingest_fire;
       in_term_ready_valid <= close_valid_s1;
@@ -199,13 +196,39 @@ module brd_in
   end
 
   // Bank write, erasures during the fill
-  always_ff @(posedge clk) begin
-    if (beat_step) begin
-      write_buffer_s1 <= load_buffer;
-      write_word_s1   <= CH_ADDR_W'(beat_count >> PAIR_W);
-      write_pair_s1   <= beat_count[PAIR_W-1:0];
-      write_symbol_s1 <= fill_active ? '0 : ingest_symbol;
+  // Each buffer has its own write registers so that no write net spans the
+  // macros of two buffers, which the layout places as separate groups. A copy
+  // loads only on beats to its own buffer, so the copies are not equivalent
+  // and synthesis keeps them apart.
+  for (genvar buffer = 0; buffer < NUM_CH_BUF; buffer++) begin : gen_write
+    logic load;
+    logic valid_s1;
+    logic [CH_ADDR_W-1:0] word_s1;
+    logic [PAIR_W-1:0] pair_s1;
+    ch_sym_t [1:0] symbol_s1;
+
+    assign load = beat_step && load_buffer == buf_t'(buffer);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_s1 <= 1'b0;
+      end else begin
+        valid_s1 <= load;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        word_s1   <= CH_ADDR_W'(beat_count >> PAIR_W);
+        pair_s1   <= beat_count[PAIR_W-1:0];
+        symbol_s1 <= fill_active ? '0 : ingest_symbol;
+      end
+    end
+
+    assign write_valid_s1[buffer]  = valid_s1;
+    assign write_word_s1[buffer]   = word_s1;
+    assign write_pair_s1[buffer]   = pair_s1;
+    assign write_symbol_s1[buffer] = symbol_s1;
   end
 
   // Ingest hard decisions
@@ -240,7 +263,6 @@ module brd_in
   brd_in_buffers u_buffers (
       .clk              (clk),
       .write_valid      (write_valid_s1),
-      .write_buffer     (write_buffer_s1),
       .write_word       (write_word_s1),
       .write_pair       (write_pair_s1),
       .write_symbol     (write_symbol_s1),

@@ -1,6 +1,7 @@
 // Channel buffers, NUM_CH_BUF x CH_BANKS single-port banks shared by the
-// ingest write, the decoder read and the output read. The three clients
-// always name different buffers, so each bank serves at most one of them in a
+// ingest write, the decoder read and the output read. Every buffer takes the
+// ingest write from registers of its own in brd_in. The three clients always
+// name different buffers, so each bank serves at most one of them in a
 // cycle and the select below needs no arbitration. Read data come straight
 // from the banks in the next cycle, steered by the buffer of the request.
 module brd_in_buffers
@@ -8,21 +9,20 @@ module brd_in_buffers
 #(
     localparam int PAIR_W = $clog2(CH_BANKS / 2)
 ) (
-    input  logic                                   clk,
-    input  logic                                   write_valid,
-    input  buf_t                                   write_buffer,
-    input  logic    [CH_ADDR_W-1:0]                write_word,
-    input  logic    [   PAIR_W-1:0]                write_pair,
-    input  ch_sym_t [          1:0]                write_symbol,
-    input  logic                                   mem_in_rd_valid,
-    input  buf_t                                   mem_in_rd_buffer,
-    input  logic    [ CH_BANKS-1:0]                mem_in_rd_bank_en,
-    input  logic    [ CH_BANKS-1:0][CH_ADDR_W-1:0] mem_in_rd_addr,
-    output ch_sym_t [ CH_BANKS-1:0]                in_mem_rd_data,
-    input  logic                                   out_in_rd_valid,
-    input  buf_t                                   out_in_rd_buffer,
-    input  logic    [CH_ADDR_W-1:0]                out_in_rd_addr,
-    output gf_t     [ CH_BANKS-1:0]                in_out_rd_hd
+    input  logic                                    clk,
+    input  logic    [NUM_CH_BUF-1:0]                write_valid,
+    input  logic    [NUM_CH_BUF-1:0][CH_ADDR_W-1:0] write_word,
+    input  logic    [NUM_CH_BUF-1:0][   PAIR_W-1:0] write_pair,
+    input  ch_sym_t [NUM_CH_BUF-1:0][          1:0] write_symbol,
+    input  logic                                    mem_in_rd_valid,
+    input  buf_t                                    mem_in_rd_buffer,
+    input  logic    [  CH_BANKS-1:0]                mem_in_rd_bank_en,
+    input  logic    [  CH_BANKS-1:0][CH_ADDR_W-1:0] mem_in_rd_addr,
+    output ch_sym_t [  CH_BANKS-1:0]                in_mem_rd_data,
+    input  logic                                    out_in_rd_valid,
+    input  buf_t                                    out_in_rd_buffer,
+    input  logic    [ CH_ADDR_W-1:0]                out_in_rd_addr,
+    output gf_t     [  CH_BANKS-1:0]                in_out_rd_hd
 );
 
   localparam int SYM_W = $bits(ch_sym_t);
@@ -37,7 +37,7 @@ module brd_in_buffers
     logic mem_here;
     logic out_here;
 
-    assign write_here = write_valid && write_buffer == buf_t'(buffer);
+    assign write_here = write_valid[buffer];
     assign mem_here   = mem_in_rd_valid && mem_in_rd_buffer == buf_t'(buffer);
     assign out_here   = out_in_rd_valid && out_in_rd_buffer == buf_t'(buffer);
 
@@ -46,12 +46,12 @@ module brd_in_buffers
       logic bank_ce;
       logic [CH_ADDR_W-1:0] bank_addr;
 
-      assign bank_write = write_here && write_pair == PAIR_W'(bank / 2);
+      assign bank_write = write_here && write_pair[buffer] == PAIR_W'(bank / 2);
       assign bank_ce = bank_write || (mem_here && mem_in_rd_bank_en[bank]) || out_here;
 
       always_comb begin
         if (write_here) begin
-          bank_addr = write_word;
+          bank_addr = write_word[buffer];
         end else if (mem_here) begin
           bank_addr = mem_in_rd_addr[bank];
         end else begin
@@ -67,7 +67,7 @@ module brd_in_buffers
           .ce   (bank_ce),
           .we   (bank_write),
           .addr (bank_addr),
-          .wdata(write_symbol[bank%2]),
+          .wdata(write_symbol[buffer][bank%2]),
           .rdata(bank_rdata[buffer][bank])
       );
     end

@@ -25,7 +25,6 @@ bind brd_in brd_in_checker u_brd_in_checker (
     .in_term_ready_tag         (in_term_ready_tag),
     .in_term_ready_length_error(in_term_ready_length_error),
     .write_valid_s1            (write_valid_s1),
-    .write_buffer_s1           (write_buffer_s1),
     .fill_active               (fill_active),
     .load_active               (load_active),
     .beat_count                (beat_count)

@@ -27,8 +27,7 @@ module brd_in_checker
     input tag_t                                 in_term_ready_tag,
     input logic                                 in_term_ready_length_error,
     // Internal state
-    input logic                                 write_valid_s1,
-    input buf_t                                 write_buffer_s1,
+    input logic [NUM_CH_BUF-1:0]                write_valid_s1,
     input logic                                 fill_active,
     input logic                                 load_active,
     input logic [ BEAT_IN_W-1:0]                beat_count
@@ -59,22 +58,26 @@ module brd_in_checker
   else $error("s_axis_tready high during the erasure fill");
 
   // Ingest, decode and output on different buffers
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_s1 && mem_in_rd_valid |-> write_buffer_s1 != mem_in_rd_buffer)
-  else $error("ingest and decoder both on buffer %0d", write_buffer_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_valid_s1))
+  else $error("ingest writes to several buffers at once (%b)", write_valid_s1);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_s1 && out_in_rd_valid |-> write_buffer_s1 != out_in_rd_buffer)
-  else $error("ingest and output both on buffer %0d", write_buffer_s1);
+      mem_in_rd_valid |-> !write_valid_s1[mem_in_rd_buffer])
+  else $error("ingest and decoder both on buffer %0d", mem_in_rd_buffer);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_in_rd_valid |-> !write_valid_s1[out_in_rd_buffer])
+  else $error("ingest and output both on buffer %0d", out_in_rd_buffer);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_in_rd_valid && out_in_rd_valid |-> mem_in_rd_buffer != out_in_rd_buffer)
   else $error("decoder and output both on buffer %0d", out_in_rd_buffer);
 
-  // Buffer indices and read addresses in range
+  // Every beat written to the buffer it loads, read addresses in range
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_s1 |-> int'(write_buffer_s1) < NUM_CH_BUF)
-  else $error("ingest buffer %0d out of range", write_buffer_s1);
+      in_term_load_valid |-> int'(in_term_load_buffer) < NUM_CH_BUF &&
+      write_valid_s1[in_term_load_buffer])
+  else $error("beat of buffer %0d not written there (%b)", in_term_load_buffer, write_valid_s1);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_in_rd_valid |-> int'(out_in_rd_addr) < CH_DEPTH)
