@@ -9,16 +9,21 @@ PNR_TARGET ?= finish
 PNR_CORNERS ?= WC BC
 PNR_LISTS = $(call cfg_list,$(PNR_CFG)) $(UNITS_LIST)
 
+# One copy of the write registers for each channel buffer, counted by name
+WRITE_COPIES_CHECK = python3 scripts/write_copies.py
+
 .PHONY: synth-report pnr pnr-report
 
 # Figures of the last make synth
 synth-report:
 	$(call synth_summary,$(BUILD_DIR)/syn)
+	$(WRITE_COPIES_CHECK) $(BUILD_DIR)/syn/out/net.v
 
 # Synthesis of the layout configuration, then the stock flow on its netlist
 pnr:
 	$(call need_files,$(PNR_LISTS) $(SYN_SDC) $(PNR_CONFIG) $(PNR_SDC))
 	$(call synth_run,$(TOP),$(PNR_LISTS),$(SYN_SDC),$(PNR_DIR)/syn)
+	$(WRITE_COPIES_CHECK) $(PNR_DIR)/syn/out/net.v
 	$(call layout_run,$(PNR_CONFIG),$(PNR_DIR)/syn/out/net.v,$(PNR_SDC),$(PNR_DIR),$(PNR_TARGET))
 	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS),$(PNR_SDC))
 
