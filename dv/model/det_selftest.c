@@ -440,6 +440,33 @@ static void test_windows(void) {
   }
 }
 
+/* Random tables on uniform samples (kind 0), or a trained set on the channel
+   (kind 1), with an asperity over the second quarter (kind 2) */
+static void fill_sector(brd_rng_t *rng, const brd_det_cfg_t *cfg, double snr_db, int kind,
+                        brd_det_params_t *params, buffers_t *buffers) {
+  brd_det_float_params_t fparams;
+  brd_det_channel_t channel;
+  brd_det_train_opts_t opts;
+  int n = buffers->n;
+  int k;
+
+  brd_det_channel_default(&channel, cfg->sample_w, snr_db);
+  brd_det_train_opts_default(&opts);
+  if (kind == 0) {
+    random_params(rng, params, 127, 2000, 40);
+    for (k = 0; k < n; k++)
+      buffers->samples[k] =
+          (int16_t)random_int(rng, brd_det_sample_min(cfg), brd_det_sample_max(cfg));
+    return;
+  }
+  brd_det_train(cfg, &channel, &opts, rng, &fparams, params);
+  random_bits(rng, buffers->bits, n);
+  brd_det_channel_run(&channel, buffers->bits, n, rng, buffers->samples);
+  if (kind == 2) {
+    for (k = n / 4; k < n / 2; k++) buffers->samples[k] = (int16_t)brd_det_sample_max(cfg);
+  }
+}
+
 /* Modulo recursion against exact metrics, same windows */
 static void test_modulo(void) {
   static const int shapes[][6] = {
@@ -455,13 +482,9 @@ static void test_modulo(void) {
   for (shape = 0; shape < (int)(sizeof(shapes) / sizeof(shapes[0])); shape++) {
     brd_det_cfg_t cfg;
     brd_det_params_t params;
-    brd_det_float_params_t fparams;
-    brd_det_channel_t channel;
-    brd_det_train_opts_t opts;
     buffers_t buffers;
     int n = shapes[shape][4];
     int kind = shapes[shape][5];
-    int k;
     int differences;
     char name[160];
     char detail[160];
@@ -469,22 +492,8 @@ static void test_modulo(void) {
     brd_det_cfg_set(&cfg, shapes[shape][0], shapes[shape][1], shapes[shape][2], 8,
                     shapes[shape][3], 12, 255, 12);
     buffers_alloc(&buffers, n);
-    brd_det_channel_default(&channel, cfg.sample_w, 12.0);
-    brd_det_train_opts_default(&opts);
-    if (kind == 0) {
-      /* Uniform samples and random tables, every metric near saturation */
-      random_params(&rng, &params, 127, 2000, 40);
-      for (k = 0; k < n; k++)
-        buffers.samples[k] =
-            (int16_t)random_int(&rng, brd_det_sample_min(&cfg), brd_det_sample_max(&cfg));
-    } else {
-      brd_det_train(&cfg, &channel, &opts, &rng, &fparams, &params);
-      random_bits(&rng, buffers.bits, n);
-      brd_det_channel_run(&channel, buffers.bits, n, &rng, buffers.samples);
-      if (kind == 2) {
-        for (k = n / 4; k < n / 2; k++) buffers.samples[k] = (int16_t)brd_det_sample_max(&cfg);
-      }
-    }
+    /* Random tables put every metric near saturation */
+    fill_sector(&rng, &cfg, 12.0, kind, &params, &buffers);
     brd_det_detect_fixed(&cfg, &params, buffers.samples, n, BRD_DET_WINDOWED, BRD_DET_MODULO,
                          buffers.hd[0], buffers.rel[0], buffers.delta[0]);
     brd_det_detect_fixed(&cfg, &params, buffers.samples, n, BRD_DET_WINDOWED, BRD_DET_WIDE,
@@ -607,6 +616,99 @@ static void test_short(void) {
     report(errors == 0, "short sectors past one window at 25 dB", detail);
   }
   buffers_free(&buffers);
+}
+
+
+/* Alpha and beta at the symbol boundaries, as the engine testbench reads them */
+static int wrapped_difference(const brd_det_cfg_t *cfg, int64_t a, int64_t b) {
+  return (int)((a - b) & (((int64_t)1 << cfg->pm_w) - 1));
+}
+
+static void test_metrics(void) {
+  static const int shapes[][5] = {
+      /* sample_w, w, a, samples, params kind */
+      {8, 192, 32, 36480, 1}, {8, 192, 32, 6144, 0}, {8, 192, 32, 4000, 2},
+      {6, 64, 16, 2048, 1},   {7, 96, 20, 1000, 1},
+  };
+  int shape;
+  brd_rng_t rng;
+
+  brd_rng_seed(&rng, 23, 4);
+  for (shape = 0; shape < (int)(sizeof(shapes) / sizeof(shapes[0])); shape++) {
+    brd_det_cfg_t cfg;
+    brd_det_params_t params;
+    buffers_t buffers;
+    int n = shapes[shape][3];
+    int kind = shapes[shape][4];
+    int symbols = n / 4;
+    int64_t *metrics[2][2];
+    int errors = 0;
+    int m;
+    int v;
+    int k;
+    int mode;
+    char name[160];
+    char detail[160];
+
+    brd_det_cfg_set(&cfg, shapes[shape][0], shapes[shape][1], shapes[shape][2], 8, 36480, 12, 255,
+                    12);
+    buffers_alloc(&buffers, n);
+    for (mode = 0; mode < 2; mode++) {
+      metrics[mode][0] = (int64_t *)calloc((size_t)symbols * BRD_DET_STATES, sizeof(int64_t));
+      metrics[mode][1] = (int64_t *)calloc((size_t)symbols * BRD_DET_STATES, sizeof(int64_t));
+    }
+    fill_sector(&rng, &cfg, 11.0, kind, &params, &buffers);
+
+    /* Same outputs with and without the metrics */
+    brd_det_detect_fixed(&cfg, &params, buffers.samples, n, BRD_DET_WINDOWED, BRD_DET_MODULO,
+                         buffers.hd[0], buffers.rel[0], buffers.delta[0]);
+    brd_det_detect_fixed_metrics(&cfg, &params, buffers.samples, n, BRD_DET_WINDOWED,
+                                 BRD_DET_MODULO, buffers.hd[1], buffers.rel[1], buffers.delta[1],
+                                 metrics[0][0], metrics[0][1]);
+    errors += count_differences(&buffers, symbols);
+    brd_det_detect_fixed_metrics(&cfg, &params, buffers.samples, n, BRD_DET_WINDOWED,
+                                 BRD_DET_WIDE, buffers.hd[1], buffers.rel[1], buffers.delta[1],
+                                 metrics[1][0], metrics[1][1]);
+
+    for (m = 0; m < symbols; m++) {
+      const int64_t *alpha = metrics[0][0] + m * BRD_DET_STATES;
+      const int64_t *beta = metrics[0][1] + m * BRD_DET_STATES;
+      uint8_t hd;
+      uint8_t rel[BRD_DET_NUM_DEV];
+
+      /* The soft output of each symbol comes from exactly these two sets */
+      brd_det_symbol_output(&cfg, &params, alpha, beta, BRD_DET_MODULO, &hd, rel, NULL);
+      errors += hd != buffers.hd[0][m];
+      errors += memcmp(rel, buffers.rel[0] + m * BRD_DET_NUM_DEV, sizeof(rel)) != 0;
+
+      /* Wrapped metrics, whose differences match the exact recursion's */
+      for (v = 0; v < BRD_DET_STATES; v++) {
+        for (k = 0; k < 2; k++) {
+          const int64_t *wrapped = metrics[0][k] + m * BRD_DET_STATES;
+          const int64_t *exact = metrics[1][k] + m * BRD_DET_STATES;
+          errors += wrapped[v] < 0 || wrapped[v] >= ((int64_t)1 << cfg.pm_w);
+          errors += wrapped_difference(&cfg, wrapped[v], wrapped[0]) !=
+                    wrapped_difference(&cfg, exact[v], exact[0]);
+        }
+      }
+    }
+
+    /* The backward pass of the last window starts at the sector end */
+    for (v = 0; v < BRD_DET_STATES; v++)
+      errors += metrics[0][1][(symbols - 1) * BRD_DET_STATES + v] != 0;
+
+    snprintf(name, sizeof(name),
+             "alpha and beta at every boundary, SAMPLE_W %d W %d A %d, %d samples, %s",
+             cfg.sample_w, cfg.w, cfg.a, n,
+             kind == 0 ? "random tables" : kind == 1 ? "trained" : "asperity");
+    snprintf(detail, sizeof(detail), "%d checks failed", errors);
+    report(errors == 0, name, detail);
+    for (mode = 0; mode < 2; mode++) {
+      free(metrics[mode][0]);
+      free(metrics[mode][1]);
+    }
+    buffers_free(&buffers);
+  }
 }
 
 /* Output beats against the decoder's own unpacking */
@@ -754,6 +856,35 @@ static void test_dpi(void) {
     }
   }
 
+  for (k = 0; k < beats * 2; k += 211) {
+    int alpha[BRD_DET_STATES];
+    int beta[BRD_DET_STATES];
+    int64_t alpha_wide[BRD_DET_STATES];
+    int64_t beta_wide[BRD_DET_STATES];
+    brd_det_cfg_t cfg;
+    brd_det_params_t params;
+    uint8_t symbol_hd;
+    uint8_t symbol_rel[BRD_DET_NUM_DEV];
+
+    /* The soft output needs only GAIN and GAIN_SHIFT of the set */
+    brd_det_dpi_metrics(0, k, alpha, beta);
+    brd_det_dpi_symbol(0, k, &hd, rel);
+    brd_det_cfg_default(&cfg);
+    brd_det_params_reset(&params);
+    brd_det_params_write(&params, BRD_DET_REG_GAIN,
+                         (uint32_t)brd_det_dpi_param_read(2, BRD_DET_REG_GAIN));
+    for (eta = 0; eta < BRD_DET_STATES; eta++) {
+      alpha_wide[eta] = alpha[eta];
+      beta_wide[eta] = beta[eta];
+      errors += alpha[eta] < 0 || alpha[eta] >= 1 << cfg.pm_w;
+      errors += beta[eta] < 0 || beta[eta] >= 1 << cfg.pm_w;
+    }
+    brd_det_symbol_output(&cfg, &params, alpha_wide, beta_wide, BRD_DET_MODULO, &symbol_hd,
+                          symbol_rel, NULL);
+    errors += symbol_hd != hd;
+    for (eta = 0; eta < BRD_DET_NUM_DEV; eta++) errors += symbol_rel[eta] != rel[eta];
+  }
+
   errors += brd_det_dpi_channel(1, 9, 1500, 800, BRD_DET_ASPERITY) != 0;
   for (k = 0; k < 800; k++) {
     int forced = k >= 200 && k < 400;
@@ -788,6 +919,7 @@ int main(void) {
   test_modulo();
   test_clean();
   test_short();
+  test_metrics();
   test_packing();
   test_registers();
   test_dpi();

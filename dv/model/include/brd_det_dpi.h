@@ -31,6 +31,9 @@ int brd_det_dpi_detect(int slot, int set, int n_samples);
 void brd_det_dpi_beat(int slot, int b, int *words);
 void brd_det_dpi_symbol(int slot, int m, int *hd, int *rel);
 
+/* Alpha and beta of symbol m at boundary 4m + 4, modulo 2^PM_W, 16 states each */
+void brd_det_dpi_metrics(int slot, int m, int *alpha, int *beta);
+
 #ifdef __cplusplus
 }
 #endif

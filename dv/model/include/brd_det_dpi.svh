@@ -83,5 +83,11 @@ import "DPI-C" function void brd_det_dpi_symbol(
   output int hd,
   output int rel[15]
 );
+import "DPI-C" function void brd_det_dpi_metrics(
+  input  int slot,
+  input  int m,
+  output int alpha[16],
+  output int beta[16]
+);
 
 `endif

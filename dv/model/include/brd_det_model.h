@@ -128,6 +128,13 @@ int brd_det_detect_fixed(const brd_det_cfg_t *cfg, const brd_det_params_t *param
                          const int16_t *samples, int n_samples, int windows, int modulo,
                          uint8_t *hd, uint8_t *rel, int32_t *delta);
 
+/* The same, also giving alpha[m][16] and beta[m][16] of every symbol m at
+   boundary 4m + 4, as its window's recursions hold them; either may be NULL */
+int brd_det_detect_fixed_metrics(const brd_det_cfg_t *cfg, const brd_det_params_t *params,
+                                 const int16_t *samples, int n_samples, int windows, int modulo,
+                                 uint8_t *hd, uint8_t *rel, int32_t *delta, int64_t *alpha,
+                                 int64_t *beta);
+
 /* Floating-point full-sector detector */
 int brd_det_detect_float(const brd_det_float_params_t *fparams, const int16_t *samples,
                          int n_samples, uint8_t *hd, double *delta);

@@ -18,6 +18,8 @@ typedef struct {
   int symbols;
   uint8_t *hd;
   uint8_t *rel;
+  int64_t *alpha;
+  int64_t *beta;
 } det_slot_t;
 
 static brd_det_cfg_t det_cfg;
@@ -31,6 +33,8 @@ static void release_slot(det_slot_t *entry) {
   free(entry->samples);
   free(entry->hd);
   free(entry->rel);
+  free(entry->alpha);
+  free(entry->beta);
   memset(entry, 0, sizeof(*entry));
 }
 
@@ -220,12 +224,17 @@ int brd_det_dpi_detect(int slot, int set, int n_samples) {
   symbols = n_samples / 4;
   free(entry->hd);
   free(entry->rel);
+  free(entry->alpha);
+  free(entry->beta);
   entry->symbols = 0;
   entry->hd = (uint8_t *)malloc((size_t)symbols);
   entry->rel = (uint8_t *)malloc((size_t)symbols * BRD_DET_NUM_DEV);
-  if (!entry->hd || !entry->rel) return -1;
-  if (brd_det_detect_fixed(&det_cfg, &det_params[set], entry->samples, n_samples,
-                           BRD_DET_WINDOWED, BRD_DET_MODULO, entry->hd, entry->rel, NULL) != 0)
+  entry->alpha = (int64_t *)malloc((size_t)symbols * BRD_DET_STATES * sizeof(int64_t));
+  entry->beta = (int64_t *)malloc((size_t)symbols * BRD_DET_STATES * sizeof(int64_t));
+  if (!entry->hd || !entry->rel || !entry->alpha || !entry->beta) return -1;
+  if (brd_det_detect_fixed_metrics(&det_cfg, &det_params[set], entry->samples, n_samples,
+                                   BRD_DET_WINDOWED, BRD_DET_MODULO, entry->hd, entry->rel, NULL,
+                                   entry->alpha, entry->beta) != 0)
     return -1;
   entry->symbols = symbols;
   return n_samples / BRD_DET_SAMPLES_PER_BEAT;
@@ -257,4 +266,23 @@ void brd_det_dpi_symbol(int slot, int m, int *hd, int *rel) {
   }
   *hd = entry->hd[m];
   for (eta = 0; eta < BRD_DET_NUM_DEV; eta++) rel[eta] = entry->rel[m * BRD_DET_NUM_DEV + eta];
+}
+
+void brd_det_dpi_metrics(int slot, int m, int *alpha, int *beta) {
+  det_slot_t *entry = get_slot(slot, "brd_det_dpi_metrics");
+  int s;
+
+  for (s = 0; s < BRD_DET_STATES; s++) {
+    alpha[s] = 0;
+    beta[s] = 0;
+  }
+  if (!entry) return;
+  if (m < 0 || m >= entry->symbols) {
+    fprintf(stderr, "brd_det: metrics of symbol %d of slot %d, which was not detected\n", m, slot);
+    return;
+  }
+  for (s = 0; s < BRD_DET_STATES; s++) {
+    alpha[s] = (int)entry->alpha[m * BRD_DET_STATES + s];
+    beta[s] = (int)entry->beta[m * BRD_DET_STATES + s];
+  }
 }

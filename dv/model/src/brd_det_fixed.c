@@ -125,6 +125,14 @@ void brd_det_symbol_output(const brd_det_cfg_t *cfg, const brd_det_params_t *par
 int brd_det_detect_fixed(const brd_det_cfg_t *cfg, const brd_det_params_t *params,
                          const int16_t *samples, int n_samples, int windows, int modulo,
                          uint8_t *hd, uint8_t *rel, int32_t *delta) {
+  return brd_det_detect_fixed_metrics(cfg, params, samples, n_samples, windows, modulo, hd, rel,
+                                      delta, NULL, NULL);
+}
+
+int brd_det_detect_fixed_metrics(const brd_det_cfg_t *cfg, const brd_det_params_t *params,
+                                 const int16_t *samples, int n_samples, int windows, int modulo,
+                                 uint8_t *hd, uint8_t *rel, int32_t *delta, int64_t *alpha,
+                                 int64_t *beta) {
   metric_rule_t rule;
   int *metric;
   int64_t *stored;
@@ -165,8 +173,10 @@ int brd_det_detect_fixed(const brd_det_cfg_t *cfg, const brd_det_params_t *param
     for (k = forward_start; k < core_end; k++) {
       forward_step(&rule, metric + k * BRD_DET_PATTERNS, state, next);
       memcpy(state, next, sizeof(state));
-      if (k >= core_start && (k - core_start) % 4 == 3)
+      if (k >= core_start && (k - core_start) % 4 == 3) {
         memcpy(stored + ((k - core_start) / 4) * BRD_DET_STATES, state, sizeof(state));
+        if (alpha) memcpy(alpha + (k / 4) * BRD_DET_STATES, state, sizeof(state));
+      }
     }
 
     /* Backward, soft output at each boundary from the window end down */
@@ -178,6 +188,7 @@ int brd_det_detect_fixed(const brd_det_cfg_t *cfg, const brd_det_params_t *param
         int m = boundary / 4 - 1;
         soft_output(&rule, params, stored + local * BRD_DET_STATES, state, &hd[m],
                     &rel[m * BRD_DET_NUM_DEV], delta ? &delta[m * BRD_DET_NUM_DEV] : NULL);
+        if (beta) memcpy(beta + m * BRD_DET_STATES, state, sizeof(state));
       }
       if (boundary == core_start + 4) break;
       backward_step(&rule, metric + (boundary - 1) * BRD_DET_PATTERNS, state, next);
