@@ -185,6 +185,10 @@ module brd_det_engine_tb;
     int     beat;
   } read_t;
 
+  // Metrics of one boundary, each state's less state 0's modulo 2^PM_W
+  typedef logic [PM_W-1:0] metric_t;
+  typedef metric_t metric_set_t[NUM_STATES];
+
   // Run options and results
   int seed;
   string test_name;
@@ -209,6 +213,14 @@ module brd_det_engine_tb;
   // Plan
   window_t windows[int];
   logic [PAIR_W-1:0] expected_pair[longint];
+  metric_set_t expected_alpha[longint];
+  metric_set_t expected_beta[longint];
+  int forward_queue[$];
+  int backward_queue[$];
+  int alpha_count[int];
+  int beta_count[int];
+  longint alpha_checked;
+  longint beta_checked;
   item_t items[$];
   int read_queue[$];
   int window_count;
@@ -304,12 +316,44 @@ module brd_det_engine_tb;
     return params;
   endfunction
 
+  function automatic longint metric_key(input int id, input int local_symbol);
+    return longint'(id) * 512 + local_symbol;
+  endfunction
+
   function automatic logic [PAIR_W-1:0] model_pair(input int buffer, input int beat);
     int words[6];
     logic [OUT_DATA_W-1:0] bits;
     brd_det_dpi_beat(buffer, beat, words);
     for (int k = 0; k < 6; k++) bits[32*k+:32] = words[k];
     return {bits[OUT_DATA_W-3-:SYMBOL_W], bits[SYMBOL_W-1:0]};
+  endfunction
+
+  function automatic metric_set_t to_differences(input metric_t metric[NUM_STATES]);
+    metric_set_t differences;
+    foreach (metric[v]) differences[v] = metric[v] - metric[0];
+    return differences;
+  endfunction
+
+  // Alpha and beta of every symbol of a window, taken now because the
+  // model's buffer is reused before the engine reaches the window
+  function automatic void plan_metrics(input int id, input int buffer, input int first_symbol);
+    int alpha[NUM_STATES];
+    int beta[NUM_STATES];
+    metric_t alpha_metric[NUM_STATES];
+    metric_t beta_metric[NUM_STATES];
+    longint key;
+    for (int local_symbol = 0; local_symbol < 2 * windows[id].core_beats; local_symbol++) begin
+      brd_det_dpi_metrics(buffer, first_symbol + local_symbol, alpha, beta);
+      foreach (alpha[v]) begin
+        alpha_metric[v] = alpha[v][PM_W-1:0];
+        beta_metric[v]  = beta[v][PM_W-1:0];
+      end
+      key = metric_key(id, local_symbol);
+      expected_alpha[key] = to_differences(alpha_metric);
+      expected_beta[key]  = to_differences(beta_metric);
+    end
+    alpha_count[id] = 0;
+    beta_count[id]  = 0;
   endfunction
 
   function automatic int draw_gap(input gap_mode_t mode);
@@ -505,7 +549,10 @@ module brd_det_engine_tb;
       for (int k = 0; k < window.core_beats; k++) begin
         expected_pair[longint'(id) * 256 + k] = model_pair(buffer, index * CORE_ROWS + k);
       end
+      plan_metrics(id, buffer, index * W / BITS_PER_SYMBOL);
       read_queue.push_back(id);
+      forward_queue.push_back(id);
+      backward_queue.push_back(id);
     end
 
     // Beats in sector order
@@ -636,6 +683,80 @@ module brd_det_engine_tb;
     end
   endfunction
 
+  // Alpha as the forward unit writes it and beta as the backward unit hands
+  // it to the soft output, against the model's at the same boundary
+  function automatic void check_metrics(input string name, input int id, input int local_symbol,
+                                        input metric_t seen_metric[NUM_STATES],
+                                        input metric_set_t expected);
+    metric_set_t seen;
+    int wrong;
+    int first_state;
+    wrong = 0;
+    first_state = -1;
+    seen = to_differences(seen_metric);
+    if (name == "alpha") alpha_checked++;
+    else beta_checked++;
+    foreach (seen[v]) begin
+      if (seen[v] !== expected[v]) begin
+        wrong++;
+        if (first_state < 0) first_state = v;
+      end
+    end
+    if (wrong == 0) return;
+    report("MISMATCH", $sformatf("%s %s symbol %0d state %0d: expected %0d seen %0d (%0d wrong)",
+                                 window_name(id), name, local_symbol, first_state,
+                                 expected[first_state], seen[first_state], wrong));
+  endfunction
+
+  function automatic void monitor_alpha();
+    int id;
+    int local_symbol;
+    metric_t seen[NUM_STATES];
+    if (u_dut.u_fwd.alpha_wr_en !== 1'b1) return;
+    if (forward_queue.size() == 0) begin
+      report("PROTOCOL", "alpha written with no window in the forward pass");
+      return;
+    end
+    id = forward_queue[0];
+    local_symbol = alpha_count[id];
+    alpha_count[id]++;
+    if (u_dut.u_fwd.alpha_wr_slot !== windows[id].slot ||
+        u_dut.u_fwd.alpha_wr_addr !== local_symbol) begin
+      report("MISMATCH", $sformatf("%s alpha of symbol %0d written to slot %0d address %0d",
+                                   window_name(id), local_symbol, u_dut.u_fwd.alpha_wr_slot,
+                                   u_dut.u_fwd.alpha_wr_addr));
+    end
+    foreach (seen[v]) seen[v] = u_dut.u_fwd.alpha_wr_data[v];
+    check_metrics("alpha", id, local_symbol, seen, expected_alpha[metric_key(id, local_symbol)]);
+    expected_alpha.delete(metric_key(id, local_symbol));
+    if (alpha_count[id] == 2 * windows[id].core_beats) void'(forward_queue.pop_front());
+  endfunction
+
+  // The backward unit hands the symbols of a window over last first
+  function automatic void monitor_beta();
+    int id;
+    int local_symbol;
+    metric_t seen[NUM_STATES];
+    if (u_dut.u_bwd.soft_valid !== 1'b1) return;
+    if (backward_queue.size() == 0) begin
+      report("PROTOCOL", "beta handed over with no window in the backward pass");
+      return;
+    end
+    id = backward_queue[0];
+    local_symbol = 2 * windows[id].core_beats - 1 - beta_count[id];
+    beta_count[id]++;
+    if (u_dut.u_bwd.soft_slot !== windows[id].slot ||
+        u_dut.u_bwd.soft_symbol !== local_symbol) begin
+      report("MISMATCH", $sformatf("%s beta of symbol %0d handed over as slot %0d symbol %0d",
+                                   window_name(id), local_symbol, u_dut.u_bwd.soft_slot,
+                                   u_dut.u_bwd.soft_symbol));
+    end
+    foreach (seen[v]) seen[v] = u_dut.u_bwd.soft_beta[v];
+    check_metrics("beta", id, local_symbol, seen, expected_beta[metric_key(id, local_symbol)]);
+    expected_beta.delete(metric_key(id, local_symbol));
+    if (local_symbol == 0) void'(backward_queue.pop_front());
+  endfunction
+
   function automatic void monitor();
     int id;
     if ($isunknown(engine_in_release) || $isunknown(engine_out_ready)) begin
@@ -646,6 +767,8 @@ module brd_det_engine_tb;
     for (int slot = 0; slot < 2; slot++) begin
       if (engine_in_release[slot]) check_release(slot);
     end
+    monitor_alpha();
+    monitor_beta();
     while (pending_reads.size() > 0 && pending_reads[0].due <= cycle) begin
       check_read(pending_reads.pop_front());
       progress_cycle = cycle;
@@ -776,6 +899,7 @@ module brd_det_engine_tb;
   function automatic void drive_reader();
     logic [31:0] bits;
     int id;
+    int symbols;
     read_t read;
     bits = junk();
     out_engine_rd_en <= 1'b0;
@@ -817,6 +941,14 @@ module brd_det_engine_tb;
       return;
     end
 
+    symbols = 2 * windows[id].core_beats;
+    if (alpha_count[id] != symbols || beta_count[id] != symbols) begin
+      report("MISMATCH", $sformatf("%s read after %0d alpha writes and %0d beta hand-overs of %0d",
+                                   window_name(id), alpha_count[id], beta_count[id], symbols));
+    end
+    alpha_count.delete(id);
+    beta_count.delete(id);
+
     out_engine_rd_done <= 1'b1;
     out_engine_rd_slot <= windows[id].slot;
     in_flight[windows[id].bank]--;
@@ -847,6 +979,8 @@ module brd_det_engine_tb;
   function automatic void clear_state();
     items.delete();
     read_queue.delete();
+    forward_queue.delete();
+    backward_queue.delete();
     pending_reads.delete();
     opened_window.delete();
     pending_open = -1;
@@ -1138,6 +1272,8 @@ module brd_det_engine_tb;
 
     running = 1'b0;
     errors = 0;
+    alpha_checked = 0;
+    beta_checked = 0;
     cycle = 0;
     progress_cycle = 0;
     window_count = 0;
@@ -1222,6 +1358,8 @@ module brd_det_engine_tb;
     if (errors != 0) test_fail($sformatf("%0d errors", errors));
     $display("unit brd_det_engine cfg %s seed %0d: %0d sectors, %0d windows, %0d cycles", cfg_name,
              seed, sector_count, window_count, cycle);
+    $display("metrics compared at %0d alpha writes and %0d beta hand-overs", alpha_checked,
+             beta_checked);
     $display("TEST PASSED");
     $finish;
   end
