@@ -32,6 +32,7 @@ module brd_det_engine_tb;
   localparam int DEFAULT_SECTORS = 8;
   localparam int KIND_RANDOM = 0;
   localparam int KIND_ASPERITY = 2;
+  localparam int KIND_DROPOUT = 3;
 
   // Ports
   logic clk;
@@ -120,6 +121,7 @@ module brd_det_engine_tb;
     COVER_NO_TLAST,
     COVER_STALE_PRE_ROWS,
     COVER_SATURATED,
+    COVER_DROPOUT,
     COVER_OPEN_WITH_WRITE,
     COVER_CLOSE_WITH_WRITE,
     COVER_OPEN_CLOSE_ONE_CYCLE,
@@ -155,6 +157,7 @@ module brd_det_engine_tb;
     int        core_beats;
     int        post_samples;
     bit        saturated;
+    bit        dropout;
     gap_mode_t gap_mode;
     bit        claim_planned;
     bit        opened;
@@ -485,6 +488,7 @@ module brd_det_engine_tb;
     int first_g;
     int tail;
     int last_j;
+    int dropout_start;
     int ids[];
     logic [DATA_W-1:0] rows[];
     window_t window;
@@ -500,8 +504,22 @@ module brd_det_engine_tb;
     first_g = g_next;
 
     // Samples and expected output from the model
-    status = brd_det_dpi_channel(buffer, seed * 1000 + sector, spec.snr, spec.length, spec.kind);
+    status = brd_det_dpi_channel(buffer, seed * 1000 + sector, spec.snr, spec.length,
+                                 spec.kind == KIND_DROPOUT ? KIND_RANDOM : spec.kind);
     if (status != 0) test_fail($sformatf("model refused sector %0d (status %0d)", sector, status));
+
+    // A dropout zeroes the forward acquisition of every window from a random
+    // offset on, and the first symbol of the core. Zero samples fit both
+    // phases of the alternating pattern equally, so the two never merge there
+    // and alpha keeps what the samples ahead of the dropout made of it.
+    if (spec.kind == KIND_DROPOUT) begin
+      for (int index = 1; index * W < spec.length; index++) begin
+        dropout_start = index * W - A + 1 + below(A / 2);
+        for (int k = dropout_start; k < index * W + BITS_PER_SYMBOL; k++) begin
+          if (k < spec.length) brd_det_dpi_set_sample(buffer, k, 0);
+        end
+      end
+    end
     rows = new[beats];
     for (int b = 0; b < beats; b++) begin
       for (int i = 0; i < SAMPLES_PER_BEAT; i++) begin
@@ -533,6 +551,7 @@ module brd_det_engine_tb;
       window.core_beats = window.last ? beats - index * CORE_ROWS : CORE_ROWS;
       window.post_samples = 0;
       window.saturated = spec.kind == KIND_ASPERITY;
+      window.dropout = spec.kind == KIND_DROPOUT && index > 0;
       window.gap_mode = window_gap_mode(spec.gap_mode);
       window.claim_planned = 1'b0;
       window.opened = 1'b0;
@@ -705,7 +724,8 @@ module brd_det_engine_tb;
     if (wrong == 0) return;
     report("MISMATCH", $sformatf("%s %s symbol %0d state %0d: expected %0d seen %0d (%0d wrong)",
                                  window_name(id), name, local_symbol, first_state,
-                                 expected[first_state], seen[first_state], wrong));
+                                 $signed(expected[first_state]), $signed(seen[first_state]),
+                                 wrong));
   endfunction
 
   function automatic void monitor_alpha();
@@ -813,6 +833,7 @@ module brd_det_engine_tb;
     if (windows[id].first && windows[id].last) cover_count[COVER_FIRST_LAST]++;
     if (windows[id].last && !windows[id].tlast) cover_count[COVER_NO_TLAST]++;
     if (windows[id].saturated) cover_count[COVER_SATURATED]++;
+    if (windows[id].dropout) cover_count[COVER_DROPOUT]++;
   endfunction
 
   function automatic void drive_writer();
@@ -1103,6 +1124,15 @@ module brd_det_engine_tb;
     drain();
   endtask
 
+  task automatic test_dropout();
+    read_mode = READ_RANDOM;
+    for (int k = 0; k < 3; k++) begin
+      feed(make_spec(SAMPLES_PER_BEAT * (2 * CORE_ROWS + below(4 * CORE_ROWS)), 1'b1, below(2),
+                     KIND_DROPOUT, GAP_MIXED));
+    end
+    drain();
+  endtask
+
   task automatic test_slow_reader();
     read_mode = READ_SLOW;
     for (int k = 0; k < 2; k++) begin
@@ -1239,6 +1269,10 @@ module brd_det_engine_tb;
         test_saturated();
         require_covers('{COVER_SATURATED});
       end
+      "dropout": begin
+        test_dropout();
+        require_covers('{COVER_DROPOUT});
+      end
       "slow_reader": begin
         test_slow_reader();
         require_covers('{COVER_OUTPUT_FULL});
@@ -1337,8 +1371,8 @@ module brd_det_engine_tb;
     running = 1'b1;
 
     if (test_name == "all") begin
-      names = '{"short", "first", "random", "saturated", "slow_reader", "banks", "throughput",
-                "reset", "random"};
+      names = '{"short", "first", "random", "saturated", "dropout", "slow_reader", "banks",
+                "throughput", "reset", "random"};
     end else begin
       names.push_back(test_name);
     end
