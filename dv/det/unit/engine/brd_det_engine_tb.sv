@@ -1115,20 +1115,11 @@ module brd_det_engine_tb;
     drain();
   endtask
 
-  task automatic test_saturated();
+  task automatic test_samples(input int kind);
     read_mode = READ_RANDOM;
     for (int k = 0; k < 3; k++) begin
       feed(make_spec(SAMPLES_PER_BEAT * (2 * CORE_ROWS + below(4 * CORE_ROWS)), 1'b1, below(2),
-                     KIND_ASPERITY, GAP_MIXED));
-    end
-    drain();
-  endtask
-
-  task automatic test_dropout();
-    read_mode = READ_RANDOM;
-    for (int k = 0; k < 3; k++) begin
-      feed(make_spec(SAMPLES_PER_BEAT * (2 * CORE_ROWS + below(4 * CORE_ROWS)), 1'b1, below(2),
-                     KIND_DROPOUT, GAP_MIXED));
+                     kind, GAP_MIXED));
     end
     drain();
   endtask
@@ -1266,11 +1257,11 @@ module brd_det_engine_tb;
         require_covers('{COVER_FIRST, COVER_FIRST_LAST});
       end
       "saturated": begin
-        test_saturated();
+        test_samples(KIND_ASPERITY);
         require_covers('{COVER_SATURATED});
       end
       "dropout": begin
-        test_dropout();
+        test_samples(KIND_DROPOUT);
         require_covers('{COVER_DROPOUT});
       end
       "slow_reader": begin
