@@ -607,6 +607,23 @@ The tests of ``dv/tests/det_top.list`` are ``random`` (at every configuration), 
 
 ``brd_det_engine_tb`` tests the engine alone against the model, playing the slicer and the merge with writes far ahead of the forward pass or just in front of it, opens and closes at every allowed time, both banks, one-beat windows, windows shorter than A, saturated samples, a slow reader and a reset in mid-traffic. It also checks that a window takes at most W + A cycles in steady state. Its lines in ``dv/tests/det_units.list`` also run in Verilator.
 
+Besides the output pairs, the engine testbench compares the path metrics inside the engine with the model's. A fault in a recursion can move the metrics without moving a hard decision or a saturated reliability, and a comparison of the output alone then misses it. The testbench watches two places through hierarchical references to the ports of the sub-units:
+
+===========================================  ============================================================
+watched                                      compared with
+===========================================  ============================================================
+``alpha_wr_en``, ``alpha_wr_slot``,          alpha at boundary 4m + 4 of each core symbol m of the window,
+``alpha_wr_addr``, ``alpha_wr_data`` of      in write order, at address m of the window's slot
+``u_dut.u_fwd``
+``soft_valid``, ``soft_slot``,               beta at the same boundary, last symbol first, with
+``soft_symbol``, ``soft_beta`` of            ``soft_symbol`` equal to m
+``u_dut.u_bwd``
+===========================================  ============================================================
+
+The recursions wrap, and the engine may start them from any value, so the testbench compares each state's metric less that of state 0, modulo 2^PM_W, with the model's difference taken the same way. The model gives the metrics of every symbol through ``brd_det_dpi_metrics`` when the sector is planned, because its sector buffers are reused before the engine reaches a late window. A mismatch names the window, the symbol, the first wrong state and the expected and seen differences as signed numbers. A window whose output is read before all of its alpha writes and beta hand-overs were seen also fails. The run prints how many of each were compared.
+
+The forward acquisition is hard to see on channel data, because its survivors merge within a few bits, and the metrics at the first core boundary are then the same whichever bit the acquisition started on. The ``dropout`` test therefore zeroes, in every window but the first of a sector, the samples from a random point in the first half of the forward acquisition up to the end of the first core symbol. Zero samples fit both phases of the alternating pattern 0101 equally, so the two never merge over the dropout, and alpha at the first boundaries keeps the difference that the samples ahead of the dropout made. An acquisition that starts late, or skips samples there, then shows in alpha and usually in the reliabilities too. ``dropout`` is part of ``+test=all``.
+
 The bound checkers of ``dv/det/checkers`` hold the unit rules: the stream handshakes, slot ownership (no sample slot, alpha buffer or output slot written while in use), windows opened, closed and merged in order, no bank written while it has a window in flight, the candidate bound and the state spread of every recursion step (row D3), and the saturation of every reliability.
 
 Detector performance
@@ -695,3 +712,26 @@ id  fault                                           outcome
 ==  ==============================================  ==========================================================================================
 
 As a control, row 28 (``filter - mean`` made ``filter + mean`` in brd_det_bmu) was run through both proofs. The equivalence checker found it different, and the miter failed its base case at step 6. On a shared 8-core machine a simulation row takes 7 s to 15 s with its build, an equivalence row about 30 s and the k-induction of row 30 about 5 minutes. The rows were drawn from the RTL before the timing changes to brd_det_bmu, brd_det_slots and brd_det_soft, and every row was run again after them with the results above. Rows 17, 25 and 28 moved to new line numbers and were found by their text.
+
+Faults added by hand
+~~~~~~~~~~~~~~~~~~~~
+
+Rows 31 to 34 were added to the table by hand, as deliberate faults in two places where no output of the model had changed in any test: the start of the forward acquisition and the distance limit DMAX of brd_det_bmu. They are not part of the draw, so the counts above cover rows 1 to 30 only. Each row was committed before it was run, and each states its test.
+
+==  ===============================================  =============================  ==============================================================================
+id  fault                                            test                           outcome
+==  ===============================================  =============================  ==============================================================================
+31  ``ACQUISITION_START`` of brd_det_fwd four        ``brd_det_engine_tb``,         killed in ``dropout`` by the alpha comparison at the first boundary of a
+    samples later. The first step still takes the    default, ``+test=all``,        window, and then by the output. It survived the same run before the
+    sample at the correct start, so the recursion    seed 2                         ``dropout`` test was added, with the metric comparison already on.
+    skips the four samples after it
+32  DMAX halved, to 512                              the same                       killed by the alpha comparison at the first symbol of ``short``. The output
+                                                                                    comparison alone also kills it.
+33  the limit removed, so a distance is cut to the   the same                       killed the same way.
+    width of the squarer's input
+34  DMAX doubled, with the squarer widened to        ``formal``, depth 8            proved equivalent by k-induction. Every distance of 1,024 or more gives
+    match                                            (``brd_det_bmu_miter``)        at least 256 after the shift of 12, so the metric saturates at BM_MAX with
+                                                                                    either limit.
+==  ===============================================  =============================  ==============================================================================
+
+The simulation rows took 31 s to 40 s each with their build, two at a time, and row 34 took 512 s. Row 34 is the RTL form of the change that had left the model's output alone, a limit above the distance at which the metric saturates, and it cannot change a metric.

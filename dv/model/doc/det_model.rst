@@ -51,6 +51,8 @@ Fixed-point detector
 
 ``brd_det_detect_fixed`` follows the detection rules as written, with loops over windows, bits and states. Branch metrics are computed once per bit and pattern, and each window runs its forward recursion from max(0, jW - A), stores alpha at its symbol boundaries, and runs its backward recursion from min((j + 1)W + A, L) down to bit jW + 4, forming the soft output at each boundary on the way. Metrics are kept in 64-bit integers and reduced modulo 2^PM_W after every add, and every compare reads the wrapped difference. Two switches serve the self-tests: one keeps exact metrics without the modulo, and the other runs the whole sector as one window with no acquisition. The register-exact detector uses windows and the modulo rule.
 
+``brd_det_detect_fixed_metrics`` runs the same detector and also returns, for every symbol m, the 16 forward metrics at boundary 4m + 4 as the window of m stores them, and the 16 backward metrics at the same boundary as its backward recursion passes them to the soft output. They are the values the recursions hold, reduced modulo 2^PM_W under the modulo rule, and the soft output of each symbol is formed from exactly these two sets. The outputs are the same as those of ``brd_det_detect_fixed``, which calls it without the metric arrays.
+
 Float detector
 --------------
 
@@ -79,6 +81,7 @@ entry point                                                        effect
 ``brd_det_dpi_detect(slot, set, n_samples)``                       runs the fixed-point detector, returns the number of beats
 ``brd_det_dpi_beat(slot, b, words)``                               output beat b, words[0] holding bits 31:0
 ``brd_det_dpi_symbol(slot, m, hd, rel)``                           z and R(1) to R(15) of symbol m
+``brd_det_dpi_metrics(slot, m, alpha, beta)``                      alpha and beta of symbol m at boundary 4m + 4, 16 each, 0 to 2^PM_W - 1
 =================================================================  =====================================================================
 
 Channel kind 0 writes random bits, kind 1 the bits set beforehand, and kind 2 random bits whose samples n_bits/4 to n_bits/2 - 1 are then forced to the largest positive sample, as a thermal asperity does. Sets start at the register reset values (GAIN = 1, GAIN_SHIFT = 0, all tables zero). A word with a must-be-zero bit set is refused and changes nothing, as the register file does. ``brd_det_dpi_config`` warns, but accepts, a PM_W whose half range does not exceed five branch metrics, because the modulo rule is still defined there. The DPI seeds its generators with fixed streams of the seed, so training and sectors do not depend on the order of calls.
@@ -94,7 +97,8 @@ Self-tests and driver
 * the modulo recursion against exact metrics with the same windows, on random tables, trained sets and an asperity, for several SAMPLE_W, W and A.
 * on a clean channel at 30 dB, the windowed detector, the full-sector recursion in exact metrics and the float detector all return the written bits.
 * short sectors: every length within one window equals the full-sector recursion, and lengths past one window return the written bits at 25 dB.
-* output beats against the decoder model's own unpacking, register words round trip for a trained set and the range ends, and the DPI entry points.
+* the metrics at every boundary: the same outputs with and without them, the soft output of every symbol formed again from its alpha and beta, every value within 0 to 2^PM_W - 1, differences from state 0 equal to those of the exact recursion modulo 2^PM_W, and a zero beta at the sector end, on trained sets, random tables and an asperity at three configurations.
+* output beats against the decoder model's own unpacking, register words round trip for a trained set and the range ends, and the DPI entry points, including the soft output formed again from the metrics that ``brd_det_dpi_metrics`` returns.
 
 ``brd_det_model`` trains a set and runs both detectors over random sectors at one SNR. It prints the bit and symbol error rates of each, the sectors with any symbol error, the mean reliability and the share of saturated reliabilities.
 
@@ -127,4 +131,4 @@ SNR      fixed-point BER / SER       float BER / SER             fixed, sets ali
 Limits
 ------
 
-The forward acquisition is hard to observe. Moving the forward start four bits later changes no output in any of these tests, because the forward survivors merge well within 28 bits on trained and random tables, so a wrong forward start in the RTL can pass a comparison with this model on such data. Moving the backward start is caught. The predictor coefficients are small at K = 16 (about 15 to 20 for the newest tap), which quantizes the second tap coarsely, and the float detector shows what that costs.
+The forward acquisition is hard to observe. Moving the forward start four bits later changes no output in any of these tests, and in a sector of six windows at 12 dB it changed no alpha either, because the forward survivors merge well within 28 bits on trained and random tables. The engine testbench compares alpha at every boundary and adds sectors with a dropout in the acquisition, over which the survivors of the two phases of the alternating pattern never merge, and there a late forward start does change alpha. Moving the backward start is caught. The predictor coefficients are small at K = 16 (about 15 to 20 for the newest tap), which quantizes the second tap coarsely, and the float detector shows what that costs.
