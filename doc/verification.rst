@@ -622,7 +622,7 @@ watched                                      compared with
 
 The recursions wrap, and the engine may start them from any value, so the testbench compares each state's metric less that of state 0, modulo 2^PM_W, with the model's difference taken the same way. The model gives the metrics of every symbol through ``brd_det_dpi_metrics`` when the sector is planned, because its sector buffers are reused before the engine reaches a late window. A mismatch names the window, the symbol, the first wrong state and the expected and seen differences as signed numbers. A window whose output is read before all of its alpha writes and beta hand-overs were seen also fails. The run prints how many of each were compared.
 
-The forward acquisition is hard to see on channel data, because its survivors merge within a few bits, and the metrics at the first core boundary are then the same whichever bit the acquisition started on. The ``dropout`` test therefore zeroes, in every window but the first of a sector, the samples from a random point in the first half of the forward acquisition up to the end of the first core symbol. Zero samples fit both phases of the alternating pattern 0101 equally, so the two never merge over the dropout, and alpha at the first boundaries keeps the difference that the samples ahead of the dropout made. An acquisition that starts late, or skips samples there, then shows in alpha and usually in the reliabilities too. ``dropout`` is part of ``+test=all``.
+The forward acquisition is hard to see on channel data, because its survivors merge within a few bits, and the metrics at the first core boundary are then the same whichever bit the acquisition started on. The ``dropout`` test therefore zeroes, in every window but the first of a sector, the samples from a random point in the first half of the forward acquisition up to the end of the first core symbol. Zero samples fit both phases of the alternating pattern 0101 equally, so the two never merge over the dropout, and alpha at the first boundaries keeps the difference that the samples ahead of the dropout made. An acquisition that starts late, or skips samples there, then changes alpha at the first boundaries of a window, and it can change the reliabilities as well. ``dropout`` is part of ``+test=all``.
 
 The bound checkers of ``dv/det/checkers`` hold the unit rules: the stream handshakes, slot ownership (no sample slot, alpha buffer or output slot written while in use), windows opened, closed and merged in order, no bank written while it has a window in flight, the candidate bound and the state spread of every recursion step (row D3), and the saturation of every reliability.
 
