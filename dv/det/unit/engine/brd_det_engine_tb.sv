@@ -32,6 +32,7 @@ module brd_det_engine_tb;
   localparam int DEFAULT_SECTORS = 8;
   localparam int KIND_RANDOM = 0;
   localparam int KIND_ASPERITY = 2;
+  localparam int KIND_DROPOUT = 3;
 
   // Ports
   logic clk;
@@ -120,6 +121,7 @@ module brd_det_engine_tb;
     COVER_NO_TLAST,
     COVER_STALE_PRE_ROWS,
     COVER_SATURATED,
+    COVER_DROPOUT,
     COVER_OPEN_WITH_WRITE,
     COVER_CLOSE_WITH_WRITE,
     COVER_OPEN_CLOSE_ONE_CYCLE,
@@ -155,6 +157,7 @@ module brd_det_engine_tb;
     int        core_beats;
     int        post_samples;
     bit        saturated;
+    bit        dropout;
     gap_mode_t gap_mode;
     bit        claim_planned;
     bit        opened;
@@ -185,6 +188,10 @@ module brd_det_engine_tb;
     int     beat;
   } read_t;
 
+  // Metrics of one boundary, each state's less state 0's modulo 2^PM_W
+  typedef logic [PM_W-1:0] metric_t;
+  typedef metric_t metric_set_t[NUM_STATES];
+
   // Run options and results
   int seed;
   string test_name;
@@ -209,6 +216,14 @@ module brd_det_engine_tb;
   // Plan
   window_t windows[int];
   logic [PAIR_W-1:0] expected_pair[longint];
+  metric_set_t expected_alpha[longint];
+  metric_set_t expected_beta[longint];
+  int forward_queue[$];
+  int backward_queue[$];
+  int alpha_count[int];
+  int beta_count[int];
+  longint alpha_checked;
+  longint beta_checked;
   item_t items[$];
   int read_queue[$];
   int window_count;
@@ -304,12 +319,44 @@ module brd_det_engine_tb;
     return params;
   endfunction
 
+  function automatic longint metric_key(input int id, input int local_symbol);
+    return longint'(id) * 512 + local_symbol;
+  endfunction
+
   function automatic logic [PAIR_W-1:0] model_pair(input int buffer, input int beat);
     int words[6];
     logic [OUT_DATA_W-1:0] bits;
     brd_det_dpi_beat(buffer, beat, words);
     for (int k = 0; k < 6; k++) bits[32*k+:32] = words[k];
     return {bits[OUT_DATA_W-3-:SYMBOL_W], bits[SYMBOL_W-1:0]};
+  endfunction
+
+  function automatic metric_set_t to_differences(input metric_t metric[NUM_STATES]);
+    metric_set_t differences;
+    foreach (metric[v]) differences[v] = metric[v] - metric[0];
+    return differences;
+  endfunction
+
+  // Alpha and beta of every symbol of a window, taken now because the
+  // model's buffer is reused before the engine reaches the window
+  function automatic void plan_metrics(input int id, input int buffer, input int first_symbol);
+    int alpha[NUM_STATES];
+    int beta[NUM_STATES];
+    metric_t alpha_metric[NUM_STATES];
+    metric_t beta_metric[NUM_STATES];
+    longint key;
+    for (int local_symbol = 0; local_symbol < 2 * windows[id].core_beats; local_symbol++) begin
+      brd_det_dpi_metrics(buffer, first_symbol + local_symbol, alpha, beta);
+      foreach (alpha[v]) begin
+        alpha_metric[v] = alpha[v][PM_W-1:0];
+        beta_metric[v]  = beta[v][PM_W-1:0];
+      end
+      key = metric_key(id, local_symbol);
+      expected_alpha[key] = to_differences(alpha_metric);
+      expected_beta[key]  = to_differences(beta_metric);
+    end
+    alpha_count[id] = 0;
+    beta_count[id]  = 0;
   endfunction
 
   function automatic int draw_gap(input gap_mode_t mode);
@@ -441,6 +488,7 @@ module brd_det_engine_tb;
     int first_g;
     int tail;
     int last_j;
+    int dropout_start;
     int ids[];
     logic [DATA_W-1:0] rows[];
     window_t window;
@@ -456,8 +504,22 @@ module brd_det_engine_tb;
     first_g = g_next;
 
     // Samples and expected output from the model
-    status = brd_det_dpi_channel(buffer, seed * 1000 + sector, spec.snr, spec.length, spec.kind);
+    status = brd_det_dpi_channel(buffer, seed * 1000 + sector, spec.snr, spec.length,
+                                 spec.kind == KIND_DROPOUT ? KIND_RANDOM : spec.kind);
     if (status != 0) test_fail($sformatf("model refused sector %0d (status %0d)", sector, status));
+
+    // A dropout zeroes the forward acquisition of every window from a random
+    // offset on, and the first symbol of the core. Zero samples fit both
+    // phases of the alternating pattern equally, so the two never merge there
+    // and alpha keeps what the samples ahead of the dropout made of it.
+    if (spec.kind == KIND_DROPOUT) begin
+      for (int index = 1; index * W < spec.length; index++) begin
+        dropout_start = index * W - A + 1 + below(A / 2);
+        for (int k = dropout_start; k < index * W + BITS_PER_SYMBOL; k++) begin
+          if (k < spec.length) brd_det_dpi_set_sample(buffer, k, 0);
+        end
+      end
+    end
     rows = new[beats];
     for (int b = 0; b < beats; b++) begin
       for (int i = 0; i < SAMPLES_PER_BEAT; i++) begin
@@ -489,6 +551,7 @@ module brd_det_engine_tb;
       window.core_beats = window.last ? beats - index * CORE_ROWS : CORE_ROWS;
       window.post_samples = 0;
       window.saturated = spec.kind == KIND_ASPERITY;
+      window.dropout = spec.kind == KIND_DROPOUT && index > 0;
       window.gap_mode = window_gap_mode(spec.gap_mode);
       window.claim_planned = 1'b0;
       window.opened = 1'b0;
@@ -505,7 +568,10 @@ module brd_det_engine_tb;
       for (int k = 0; k < window.core_beats; k++) begin
         expected_pair[longint'(id) * 256 + k] = model_pair(buffer, index * CORE_ROWS + k);
       end
+      plan_metrics(id, buffer, index * W / BITS_PER_SYMBOL);
       read_queue.push_back(id);
+      forward_queue.push_back(id);
+      backward_queue.push_back(id);
     end
 
     // Beats in sector order
@@ -636,6 +702,81 @@ module brd_det_engine_tb;
     end
   endfunction
 
+  // Alpha as the forward unit writes it and beta as the backward unit hands
+  // it to the soft output, against the model's at the same boundary
+  function automatic void check_metrics(input string name, input int id, input int local_symbol,
+                                        input metric_t seen_metric[NUM_STATES],
+                                        input metric_set_t expected);
+    metric_set_t seen;
+    int wrong;
+    int first_state;
+    wrong = 0;
+    first_state = -1;
+    seen = to_differences(seen_metric);
+    if (name == "alpha") alpha_checked++;
+    else beta_checked++;
+    foreach (seen[v]) begin
+      if (seen[v] !== expected[v]) begin
+        wrong++;
+        if (first_state < 0) first_state = v;
+      end
+    end
+    if (wrong == 0) return;
+    report("MISMATCH", $sformatf("%s %s symbol %0d state %0d: expected %0d seen %0d (%0d wrong)",
+                                 window_name(id), name, local_symbol, first_state,
+                                 $signed(expected[first_state]), $signed(seen[first_state]),
+                                 wrong));
+  endfunction
+
+  function automatic void monitor_alpha();
+    int id;
+    int local_symbol;
+    metric_t seen[NUM_STATES];
+    if (u_dut.u_fwd.alpha_wr_en !== 1'b1) return;
+    if (forward_queue.size() == 0) begin
+      report("PROTOCOL", "alpha written with no window in the forward pass");
+      return;
+    end
+    id = forward_queue[0];
+    local_symbol = alpha_count[id];
+    alpha_count[id]++;
+    if (u_dut.u_fwd.alpha_wr_slot !== windows[id].slot ||
+        u_dut.u_fwd.alpha_wr_addr !== local_symbol) begin
+      report("MISMATCH", $sformatf("%s alpha of symbol %0d written to slot %0d address %0d",
+                                   window_name(id), local_symbol, u_dut.u_fwd.alpha_wr_slot,
+                                   u_dut.u_fwd.alpha_wr_addr));
+    end
+    foreach (seen[v]) seen[v] = u_dut.u_fwd.alpha_wr_data[v];
+    check_metrics("alpha", id, local_symbol, seen, expected_alpha[metric_key(id, local_symbol)]);
+    expected_alpha.delete(metric_key(id, local_symbol));
+    if (alpha_count[id] == 2 * windows[id].core_beats) void'(forward_queue.pop_front());
+  endfunction
+
+  // The backward unit hands the symbols of a window over last first
+  function automatic void monitor_beta();
+    int id;
+    int local_symbol;
+    metric_t seen[NUM_STATES];
+    if (u_dut.u_bwd.soft_valid !== 1'b1) return;
+    if (backward_queue.size() == 0) begin
+      report("PROTOCOL", "beta handed over with no window in the backward pass");
+      return;
+    end
+    id = backward_queue[0];
+    local_symbol = 2 * windows[id].core_beats - 1 - beta_count[id];
+    beta_count[id]++;
+    if (u_dut.u_bwd.soft_slot !== windows[id].slot ||
+        u_dut.u_bwd.soft_symbol !== local_symbol) begin
+      report("MISMATCH", $sformatf("%s beta of symbol %0d handed over as slot %0d symbol %0d",
+                                   window_name(id), local_symbol, u_dut.u_bwd.soft_slot,
+                                   u_dut.u_bwd.soft_symbol));
+    end
+    foreach (seen[v]) seen[v] = u_dut.u_bwd.soft_beta[v];
+    check_metrics("beta", id, local_symbol, seen, expected_beta[metric_key(id, local_symbol)]);
+    expected_beta.delete(metric_key(id, local_symbol));
+    if (local_symbol == 0) void'(backward_queue.pop_front());
+  endfunction
+
   function automatic void monitor();
     int id;
     if ($isunknown(engine_in_release) || $isunknown(engine_out_ready)) begin
@@ -646,6 +787,8 @@ module brd_det_engine_tb;
     for (int slot = 0; slot < 2; slot++) begin
       if (engine_in_release[slot]) check_release(slot);
     end
+    monitor_alpha();
+    monitor_beta();
     while (pending_reads.size() > 0 && pending_reads[0].due <= cycle) begin
       check_read(pending_reads.pop_front());
       progress_cycle = cycle;
@@ -690,6 +833,7 @@ module brd_det_engine_tb;
     if (windows[id].first && windows[id].last) cover_count[COVER_FIRST_LAST]++;
     if (windows[id].last && !windows[id].tlast) cover_count[COVER_NO_TLAST]++;
     if (windows[id].saturated) cover_count[COVER_SATURATED]++;
+    if (windows[id].dropout) cover_count[COVER_DROPOUT]++;
   endfunction
 
   function automatic void drive_writer();
@@ -776,6 +920,7 @@ module brd_det_engine_tb;
   function automatic void drive_reader();
     logic [31:0] bits;
     int id;
+    int symbols;
     read_t read;
     bits = junk();
     out_engine_rd_en <= 1'b0;
@@ -817,6 +962,14 @@ module brd_det_engine_tb;
       return;
     end
 
+    symbols = 2 * windows[id].core_beats;
+    if (alpha_count[id] != symbols || beta_count[id] != symbols) begin
+      report("MISMATCH", $sformatf("%s read after %0d alpha writes and %0d beta hand-overs of %0d",
+                                   window_name(id), alpha_count[id], beta_count[id], symbols));
+    end
+    alpha_count.delete(id);
+    beta_count.delete(id);
+
     out_engine_rd_done <= 1'b1;
     out_engine_rd_slot <= windows[id].slot;
     in_flight[windows[id].bank]--;
@@ -847,6 +1000,8 @@ module brd_det_engine_tb;
   function automatic void clear_state();
     items.delete();
     read_queue.delete();
+    forward_queue.delete();
+    backward_queue.delete();
     pending_reads.delete();
     opened_window.delete();
     pending_open = -1;
@@ -960,11 +1115,11 @@ module brd_det_engine_tb;
     drain();
   endtask
 
-  task automatic test_saturated();
+  task automatic test_samples(input int kind);
     read_mode = READ_RANDOM;
     for (int k = 0; k < 3; k++) begin
       feed(make_spec(SAMPLES_PER_BEAT * (2 * CORE_ROWS + below(4 * CORE_ROWS)), 1'b1, below(2),
-                     KIND_ASPERITY, GAP_MIXED));
+                     kind, GAP_MIXED));
     end
     drain();
   endtask
@@ -1102,8 +1257,12 @@ module brd_det_engine_tb;
         require_covers('{COVER_FIRST, COVER_FIRST_LAST});
       end
       "saturated": begin
-        test_saturated();
+        test_samples(KIND_ASPERITY);
         require_covers('{COVER_SATURATED});
+      end
+      "dropout": begin
+        test_samples(KIND_DROPOUT);
+        require_covers('{COVER_DROPOUT});
       end
       "slow_reader": begin
         test_slow_reader();
@@ -1138,6 +1297,8 @@ module brd_det_engine_tb;
 
     running = 1'b0;
     errors = 0;
+    alpha_checked = 0;
+    beta_checked = 0;
     cycle = 0;
     progress_cycle = 0;
     window_count = 0;
@@ -1201,8 +1362,8 @@ module brd_det_engine_tb;
     running = 1'b1;
 
     if (test_name == "all") begin
-      names = '{"short", "first", "random", "saturated", "slow_reader", "banks", "throughput",
-                "reset", "random"};
+      names = '{"short", "first", "random", "saturated", "dropout", "slow_reader", "banks",
+                "throughput", "reset", "random"};
     end else begin
       names.push_back(test_name);
     end
@@ -1222,6 +1383,8 @@ module brd_det_engine_tb;
     if (errors != 0) test_fail($sformatf("%0d errors", errors));
     $display("unit brd_det_engine cfg %s seed %0d: %0d sectors, %0d windows, %0d cycles", cfg_name,
              seed, sector_count, window_count, cycle);
+    $display("metrics compared at %0d alpha writes and %0d beta hand-overs", alpha_checked,
+             beta_checked);
     $display("TEST PASSED");
     $finish;
   end
