@@ -26,13 +26,32 @@ BRD_MACROS = fakeram7_64x256
 export ADDITIONAL_LEFS = $(foreach macro,$(BRD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BRD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+# The die is fixed rather than sized by utilization, because the macro
+# placement below is given in absolute positions. 721.92 um square is the
+# die that 40% utilization gave before, now with a 1.08 um core margin.
+export DIE_AREA = 0 0 721.92 721.92
+export CORE_AREA = 1.08 1.08 720.84 720.84
+
+# Every macro is placed by our own script, in pairs of columns whose pin
+# edges face a 30 um channel. With the automatic placer and a 2 um halo the
+# pins of neighbouring macros shared 4 um channels, and the write data of the
+# channel buffers could not be routed there without a short.
+export MACRO_PLACEMENT_TCL = $(BRD_PNR_DIR)/macro_place.tcl
+
+# Only the automatic placer reads this halo, and it finds no macro left to
+# place. The flow still requires the variable.
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan and placement
-# The 95 macros take about 70% of the cell area, so the core is sized on the
-# total and the cells are spread thinly between the macros.
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
+# Rows and power stripes keep 4 um from the sides of a macro, which leaves
+# the first 4 um of a pin channel to the pins' own wires and vias.
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 2
+
+# Placement
+# The 95 macros take about 70% of the cell area, so the cells are spread
+# thinly in the middle band and in the gaps between the macro pairs.
 export PLACE_DENSITY = 0.55
 
 # Hold repair aims 20 ps past zero. Without it four write-data pins of the
