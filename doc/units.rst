@@ -112,6 +112,29 @@ Channel buffers
 
 brd_in loads sectors into the NUM_CH_BUF buffers in turn (0, 1, 2, 0 and so on) and starts a load only when that buffer is free. A buffer stays in use from the first beat of its sector until brd_out releases it after the status beat. brd_term takes sectors in the same order, and brd_out outputs and releases them in that order. In any cycle the ingest, the decoder and the output each touch a different buffer. Early ends of frame are completed by brd_in, which writes erasures into the rest of the buffer before it reports the sector loaded, so the decoder and brd_out never see a partial sector. The ingest hard-decision stream carries each beat's two channel hard decisions. Erasures add nothing to a syndrome and are not sent.
 
+Every beat, an accepted one or an erasure of the fill, is registered for the buffer it goes to and written to two of that buffer's banks in the next cycle. Each buffer has its own write registers, in the generate block ``gen_write[b]`` of brd_in:
+
+============  ==================  ==============================================
+register      bits                contents
+============  ==================  ==============================================
+valid_s1      1                   the buffer's banks write in this cycle
+word_s1       CH_ADDR_W           bank address, the beat count divided by 8
+pair_s1       3                   bank pair, the beat count modulo 8
+symbol_s1     2 x ch_sym_t        the two symbols of the beat, zero in a fill
+============  ==================  ==============================================
+
+One shared set of registers drove the data pins of the banks of all three buffers, and in the layout of Z = 32, P = 8 two of those nets shorted in the narrow channels of the macro array (see Synthesis and layout, section Layout at Z = 32, P = 8). With a copy per buffer, each write net reaches only the macros of one buffer, which the layout places as one group. A copy loads only on beats to its own buffer, so no two copies are equivalent and synthesis has no reason to merge them. ``make synth-report`` checks the netlist of ``make synth`` for them, and ``make pnr`` checks its own before the layout starts. The check counts the registers of each buffer by name and traces the inputs of every channel-buffer macro back to registers. It fails if a buffer has no registers of its own, holds other bits than buffer 0, or has a macro that is reached by the write registers of another buffer.
+
+==========================  ===================  ==========================  =======================
+netlist                     write registers      macros reached only from    make target
+                            per buffer           their own buffer
+==========================  ===================  ==========================  =======================
+shipped (Z = 304, P = 16)   202 (606 in all)     144 of 144                  ``make synth-report``
+Z = 32, P = 8               198 (594 in all)     48 of 48                    ``make synth-report``
+==========================  ===================  ==========================  =======================
+
+The Z = 32, P = 8 figures come from ``make synth`` and ``make synth-report`` with ``DEFAULT_CFG_LIST=dv/cfg/z32_p8.f``, which gives the same netlist as the synthesis step of ``make pnr``.
+
 Termination and output
 ----------------------
 
