@@ -9,7 +9,7 @@ PNR_TARGET ?= finish
 PNR_CORNERS ?= WC BC
 PNR_LISTS = $(call cfg_list,$(PNR_CFG)) $(UNITS_LIST)
 
-# One copy of the write registers for each channel buffer, counted by name
+# One copy of the write registers for each channel buffer, checked in the netlist
 WRITE_COPIES_CHECK = python3 scripts/write_copies.py
 
 .PHONY: synth-report pnr pnr-report
