@@ -5,7 +5,9 @@
 // read from a table over (layer, column), and a group factor
 // alpha^(b * (P*g mod 15)) that all lanes share. This stage only reads the
 // tables. The lanes multiply the two factors in their next stage, because
-// the lookups and the multiply together do not fit one cycle.
+// the lookups and the multiply together do not fit one cycle. The group
+// factor is read as a row of powers per (layer, column), selected by the
+// group's residue, so that the two lookups run side by side.
 module brd_vnu_coef
   import brd_pkg::*, brd_gf_pkg::*, brd_code_pkg::*;
 (
@@ -28,6 +30,7 @@ module brd_vnu_coef
   typedef exponent_t [LAYER_CODES-1:0][COLUMN_CODES-1:0] step_table_t;
   typedef exponent_t [GROUP_CODES-1:0] residue_table_t;
   typedef gf_t [Q-1:0][Q-1:0] power_table_t;
+  typedef gf_t [LAYER_CODES-1:0][COLUMN_CODES-1:0][Q-1:0] factor_table_t;
 
   // Tables built at elaboration
   // Codes past the end of the code (layer 3, unused columns and groups) read 0.
@@ -81,17 +84,31 @@ module brd_vnu_coef
   localparam residue_table_t GROUP_RESIDUE = group_residues();
   localparam power_table_t STEP_POWER = step_powers();
 
+  function automatic factor_table_t group_factors();
+    factor_table_t table_value;
+    for (int layer_index = 0; layer_index < LAYER_CODES; layer_index++) begin
+      for (int column_index = 0; column_index < COLUMN_CODES; column_index++) begin
+        table_value[layer_index][column_index] = STEP_POWER[ROW_STEP[layer_index][column_index]];
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam factor_table_t GROUP_FACTOR = group_factors();
+
   // Group factor
-  exponent_t row_step;
+  // The residue select comes last. Chaining the step lookup into the power
+  // table put two table reads in series and missed 480 MHz at the shipped size.
+  gf_t [Q-1:0] factor_row;
   exponent_t group_residue;
 
-  assign row_step = ROW_STEP[layer][column];
+  assign factor_row = GROUP_FACTOR[layer][column];
   assign group_residue = GROUP_RESIDUE[group];
 
   always_ff @(posedge clk) begin
     if (enable) begin
       lane_factor_q  <= LANE_FACTOR[layer][column];
-      group_factor_q <= STEP_POWER[row_step][group_residue];
+      group_factor_q <= factor_row[group_residue];
     end
   end
 
