@@ -35,9 +35,9 @@ export DIE_AREA = 0 0 721.92 721.92
 export CORE_AREA = 1.08 1.08 720.84 720.84
 
 # Every macro is placed by our own script, in pairs of columns whose pin
-# edges face a 30 um channel. With the automatic placer and a 2 um halo the
-# pins of neighbouring macros shared 4 um channels, and the write data of the
-# channel buffers could not be routed there without a short.
+# edges face a channel of about 51 um. With the automatic placer and a 2 um
+# halo the pins of neighbouring macros shared 4 um channels, and the write
+# data of the channel buffers could not be routed there without a short.
 export MACRO_PLACEMENT_TCL = $(BRD_PNR_DIR)/macro_place.tcl
 
 # Only the automatic placer reads this halo, and it finds no macro left to
@@ -51,7 +51,7 @@ export MACRO_ROWS_HALO_Y = 2
 
 # Placement
 # The 95 macros take about 70% of the cell area, so the cells are spread
-# thinly in the middle band and in the gaps between the macro pairs.
+# thinly in the middle band and in the channels between the macros.
 export PLACE_DENSITY = 0.55
 
 # Hold repair aims 20 ps past zero. Without it four write-data pins of the

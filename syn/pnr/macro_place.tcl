@@ -6,11 +6,12 @@
 # a routing channel. The left column is mirrored (MY) and the right one is
 # not. A pair is four macros high. The channel buffers fill the top band and
 # the APP, row-state and extrinsic banks the bottom band, which leaves the
-# middle of the core and the gaps between pairs to the standard cells.
+# middle of the core and the channels to the standard cells.
 set macro_width 33.25
 set macro_height 46.8
 set pair_rows 4
-set pin_channel 30.24
+set pair_gap 1.08
+set row_gap 2.16
 set core_edge 2.16
 set x_grid 0.432
 set y_grid 0.048
@@ -59,18 +60,21 @@ foreach {array count} {buffer_slots 48 app_slots 16 state_slots 16 ext_slots 15}
 
 # Column pairs of one band
 # A pair is filled from a list of names in slot order. The first four go
-# down the left column and the rest down the right column.
+# down the left column and the rest down the right column. Stacked macros
+# keep a gap of 2.16 um. Where they touched, the wires to the pins beside
+# the shared edge broke the M4 spacing to the macros' supply stripes.
 proc place_pair {names x y_outer direction} {
-  global macro_width macro_height pair_rows pin_channel x_grid y_grid
+  global macro_width macro_height pair_rows pin_channel row_gap x_grid y_grid
   set x_left [snap $x $x_grid]
   set x_right [snap [expr {$x + $macro_width + $pin_channel}] $x_grid]
   set slot 0
   foreach name $names {
     set row [expr {$slot % $pair_rows}]
+    set offset [expr {$row * ($macro_height + $row_gap)}]
     if { $direction eq "down" } {
-      set y [expr {$y_outer - ($row + 1) * $macro_height}]
+      set y [expr {$y_outer - $offset - $macro_height}]
     } else {
-      set y [expr {$y_outer + $row * $macro_height}]
+      set y [expr {$y_outer + $offset}]
     }
     set y [snap $y $y_grid]
     if { $slot < $pair_rows } {
@@ -82,12 +86,19 @@ proc place_pair {names x y_outer direction} {
   }
 }
 
-# Six pairs side by side in each band, the outer ones at the core edge
+# Six pairs side by side in each band, centred
+# Neighbouring pairs stand back to back with a gap too narrow for rows, and
+# the channels take the rest of the width. Wires cross a macro sideways on
+# M6 alone. With 27 um between pairs and 30 um channels, M6 overflowed at the
+# pin edges of the extrinsic and row-state pairs and detailed routing left
+# shorts there.
+set pin_channel [expr {floor(($core_ux - $core_lx - 2 * $core_edge - 12 * $macro_width \
+                               - 5 * $pair_gap) / 6.0 / $x_grid) * $x_grid}]
 set pair_width [expr {2 * $macro_width + $pin_channel}]
-set pair_gap [expr {($core_ux - $core_lx - 2 * $core_edge - 6 * $pair_width) / 5.0}]
+set band_start [expr {($core_lx + $core_ux - 6 * $pair_width - 5 * $pair_gap) / 2.0}]
 proc pair_x {index} {
-  global core_lx core_edge pair_width pair_gap
-  return [expr {$core_lx + $core_edge + $index * ($pair_width + $pair_gap)}]
+  global band_start pair_width pair_gap
+  return [expr {$band_start + $index * ($pair_width + $pair_gap)}]
 }
 set top_outer [snap [expr {$core_uy - $core_edge}] $y_grid]
 set bottom_outer [snap [expr {$core_ly + $core_edge}] $y_grid]
