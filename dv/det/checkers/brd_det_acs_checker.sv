@@ -79,4 +79,21 @@ module brd_det_acs_checker
   c_spread_high :
   cover property (@(posedge clk) disable iff (checks_off) started && spread >= SPREAD_COVER);
 
+  logic bm_at_max;
+
+  always_comb begin
+    bm_at_max = 1'b0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (bm[b] == BM_W'(BM_MAX)) bm_at_max = 1'b1;
+    end
+  end
+
+  c_branch_metric_saturated :
+  cover property (@(posedge clk) disable iff (checks_off) started && step && bm_at_max);
+
+  // Metrics only grow between starts, so a top bit that falls marks a wrap
+  c_metric_wrap :
+  cover property (@(posedge clk) disable iff (checks_off)
+      started && step && !start && pm[0][PM_W-1] ##1 !pm[0][PM_W-1]);
+
 endmodule

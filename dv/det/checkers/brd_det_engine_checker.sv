@@ -287,6 +287,9 @@ module brd_det_engine_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         soft_scale_valid && saturated[eta] == REL_W'(REL_MAX) |-> unsaturated[eta] >= REL_MAX)
     else $error("reliability %0d saturated below 63", eta + 1);
+
+    c_reliability_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n) soft_scale_valid && unsaturated[eta] > REL_MAX);
   end
 
   // Cover points

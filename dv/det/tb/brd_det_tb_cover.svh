@@ -11,6 +11,12 @@ bit cover_output_stalled;
 bit cover_input_throttled;
 bit cover_input_idle;
 bit cover_counted;
+int cover_engine;
+bit cover_slot;
+bit cover_bank;
+bit cover_both_banks;
+bit cover_held_window;
+longint output_held_run;
 
 covergroup framing_group;
   framing: coverpoint cover_framing {
@@ -29,6 +35,27 @@ covergroup backpressure_group;
   input_throttled: coverpoint cover_input_throttled {bins no = {0}; bins yes = {1};}
   input_idle: coverpoint cover_input_idle {bins yes = {1};}
   stalled_by_throttled: cross output_stalled, input_throttled;
+  held_for_window: coverpoint cover_held_window {bins yes = {1};}
+  both_banks_in_flight: coverpoint cover_both_banks {bins yes = {1};}
+endgroup
+
+// Engines and slots read by hierarchical name at the top of the block, a
+// window opened in a sample slot and the first beat read from an output slot
+covergroup sample_slot_group;
+  engine: coverpoint cover_engine {bins engine[] = {[0 : CFG_E - 1]};}
+  slot: coverpoint cover_slot {bins slot[] = {0, 1};}
+  engine_by_slot: cross engine, slot;
+endgroup
+
+covergroup output_slot_group;
+  engine: coverpoint cover_engine {bins engine[] = {[0 : CFG_E - 1]};}
+  slot: coverpoint cover_slot {bins slot[] = {0, 1};}
+  engine_by_slot: cross engine, slot;
+endgroup
+
+// Parameter bank of each sector
+covergroup bank_group;
+  bank: coverpoint cover_bank {bins bank[] = {0, 1};}
 endgroup
 
 covergroup commit_group;
@@ -87,6 +114,9 @@ commit_group commit_cover = new();
 refusal_group refusal_cover = new();
 register_group register_cover = new();
 clear_group clear_cover = new();
+sample_slot_group sample_slot_cover = new();
+output_slot_group output_slot_cover = new();
+bank_group bank_cover = new();
 
 function automatic void cover_sector(input brd_det_tb_sector sector);
   cover_framing = sector.framing;
@@ -94,6 +124,8 @@ function automatic void cover_sector(input brd_det_tb_sector sector);
     cover_framing = FRAMING_ONE_BEAT_AFTER_FULL;
   previous_framing = sector.framing;
   framing_cover.sample();
+  cover_bank = sector.bank != 0;
+  bank_cover.sample();
 endfunction
 
 function automatic void cover_commit(input commit_event_t event_kind);
@@ -117,10 +149,31 @@ function automatic void cover_clear(input bit counted);
   clear_cover.sample();
 endfunction
 
+function automatic void cover_slots();
+  for (int engine = 0; engine < CFG_E; engine++) begin
+    cover_engine = engine;
+    if (u_dut.in_engine_open[engine] === 1'b1) begin
+      cover_slot = u_dut.in_engine_open_slot[engine];
+      sample_slot_cover.sample();
+    end
+    if (u_dut.out_engine_rd_en[engine] === 1'b1 && u_dut.out_engine_rd_beat == '0) begin
+      cover_slot = u_dut.out_engine_rd_slot;
+      output_slot_cover.sample();
+    end
+  end
+endfunction
+
+// A held output beat counts for a window once it has waited the W + A
+// cycles that an engine takes for a window
 function automatic void cover_cycle();
+  cover_slots();
+  if (m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1) output_held_run++;
+  else output_held_run = 0;
   if (started.size() == 0 && in_sector < 0) return;
   cover_output_stalled = m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1;
   cover_input_throttled = s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1;
   cover_input_idle = in_sector >= 0 && s_axis_tvalid !== 1'b1;
+  cover_held_window = output_held_run >= CFG_W + CFG_A;
+  cover_both_banks = in_flight[0] > 0 && in_flight[1] > 0;
   backpressure_cover.sample();
 endfunction
