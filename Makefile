@@ -254,7 +254,8 @@ fer:
 # under build/test/items. A second make runs them in parallel, builds first,
 # and the summary counts the results. The unit benches of the coverage merge
 # also run in Verilator in make test. make ci leaves those items out, because
-# its coverage item builds and runs the same benches in the same folders.
+# its coverage item builds and runs the same benches in the same folders,
+# and it leaves out the detector's Verilator unit runs that coverage makes.
 TEST_DIR := $(BUILD_DIR)/test
 ITEM_DIR := $(TEST_DIR)/items
 RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory
@@ -325,7 +326,8 @@ for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS); do \
       item 21-vunit-$$tag "Verilator unit $$bench $$seed$${plusargs:+ $$plusargs}" \
         "$(RUN_MAKE) coverage-unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
     fi; \
-    if [[ " $(DET_VERILATOR_LISTS) " == *" $$list "* ]]; then \
+    if [[ " $(DET_VERILATOR_LISTS) " == *" $$list "* && \
+          ( " $(ITEM_GROUPS) " != *" static "* || " $(DET_COVERAGE_FLISTS) " != *" $$list "* ) ]]; then \
       item 02-build-dvunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
         "$(RUN_MAKE) det-vunit-build TB=$$bench FLIST=$$list" "" $$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
       item 21-dvunit-$$tag "Verilator unit $$bench $$(basename $$list .f) $$seed$${plusargs:+ $$plusargs}" \

@@ -17,8 +17,21 @@ coverage_tests = $(or $(COVERAGE_TESTS_$(1)),$(COVERAGE_TESTS))
 COVERAGE_PAIRS = $(foreach cfg,$(COVERAGE_CFGS),$(addprefix $(cfg)/,$(call coverage_tests,$(cfg))))
 # Unit benches, by file list, whose lines of the unit list join the merge
 COVERAGE_UNIT_LISTS ?= dv/unit/cnu/tb.f dv/unit/vnu/tb.f
+# Detector benches as bench:file list, and the runs in each, chosen by the
+# +test= name of its lines in the detector's lists (DET_COVERAGE_TESTS_<list
+# name>, where * takes every line). The engine bench runs every line of its
+# list, because make ci runs it only here.
+DET_COVERAGE_BENCHES ?= brd_det_top_tb:dv/det/cfg/default.f brd_det_top_tb:dv/det/cfg/s6_w64_e2.f \
+  brd_det_engine_tb:dv/det/unit/engine/tb.f
+DET_COVERAGE_TESTS_default ?= random framing saturated gain_change commit_one_beat commit_first_beat \
+  commit_pending regs counters reset_mid
+DET_COVERAGE_TESTS_s6_w64_e2 ?= random framing saturated commit_one_beat commit_first_beat commit_pending counters \
+  reset_mid
+DET_COVERAGE_TESTS_tb ?= *
+DET_COVERAGE_LISTS ?= dv/tests/det_top.list dv/tests/det_units.list
 COVERAGE_MIN ?= 90
-COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
+COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt dv/coverage/det_exclusions.txt
+COVERAGE_COVER_WAIVERS ?= dv/coverage/det_cover_waivers.txt
 COVERAGE_RTL_DIR ?= rtl
 COVERAGE_BUILD_TIMEOUT ?= 1800
 # Builds run side by side, each compiling on JOBS jobs
@@ -36,6 +49,18 @@ unit_cov_bench = $(word 2,$(subst -, ,$(1)))
 unit_cov_list = dv/unit/$(patsubst brd_%_tb,%,$(call unit_cov_bench,$(1)))/$(word 3,$(subst -, ,$(1))).f
 unit_cov_key = $(RAM_MODELS_LIST) $(call unit_cov_list,$(1)) $(call unit_cov_bench,$(1)) $(DPI_SOURCES) \
   $(DPI_INCLUDE) $(COV_QUICK_MAKEFLAGS)
+# A detector build is named by its bench and file list,
+# det-brd_det_top_tb-default for brd_det_top_tb:dv/det/cfg/default.f
+det_cov_bench = $(word 1,$(subst :, ,$(1)))
+det_cov_flist = $(word 2,$(subst :, ,$(1)))
+det_cov_name = det-$(call det_cov_bench,$(1))-$(basename $(notdir $(call det_cov_flist,$(1))))
+det_cov_pair = $(firstword $(foreach pair,$(DET_COVERAGE_BENCHES),$(if $(filter $(1),$(call det_cov_name,$(pair))),$(pair))))
+det_cov_key = $(RAM_MODELS_LIST) $(subst :, ,$(call det_cov_pair,$(1))) $(DPI_SOURCES) $(DPI_INCLUDE) $(COV_QUICK_MAKEFLAGS)
+DET_COVERAGE_NAMES = $(foreach pair,$(DET_COVERAGE_BENCHES),$(call det_cov_name,$(pair)))
+DET_COVERAGE_BUILDS = $(foreach name,$(DET_COVERAGE_NAMES),$(COVERAGE_ROOT)/$(name)/build.ok)
+DET_COVERAGE_FLISTS = $(foreach pair,$(DET_COVERAGE_BENCHES),$(call det_cov_flist,$(pair)))
+DET_COVERAGE_PAIRS = $(foreach pair,$(DET_COVERAGE_BENCHES),$(addprefix $(call det_cov_flist,$(pair))/,\
+  $(DET_COVERAGE_TESTS_$(basename $(notdir $(call det_cov_flist,$(pair)))))))
 clean_list = sed -e 's/\#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $$//' -e '/^$$/d' $(1)
 
 # Unit benches of the list at the chosen file lists
@@ -57,6 +82,9 @@ COVERAGE_LOG = $(COVERAGE_DIR)/runs/$(COVERAGE_TEST)_$(COVERAGE_SEED)$(call plus
 COVERAGE_UNIT_DIR = $(COVERAGE_ROOT)/$(call unit_cov_name,$(TB),$(FLIST))
 COVERAGE_UNIT_LOG = $(COVERAGE_UNIT_DIR)/runs/$(SEED)$(call plusargs_tag,$(PLUSARGS)).log
 
+# One detector run, chosen by TB, FLIST, SEED and PLUSARGS
+COVERAGE_DET_DIR = $(COVERAGE_ROOT)/$(call det_cov_name,$(TB):$(FLIST))
+
 # The runs are sub-makes of the makefile that included this one, and they
 # take the command line's variables along
 COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST))
@@ -64,12 +92,13 @@ COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST))
 ifneq ($(filter coverage coverage-build,$(MAKECMDGOALS)),)
 $(foreach cfg,$(COVERAGE_CFGS),$(call write_key,$(COVERAGE_ROOT)/$(cfg)/build.key,$(call coverage_key,$(cfg))))
 $(foreach name,$(COVERAGE_UNIT_NAMES),$(call write_key,$(COVERAGE_ROOT)/$(name)/build.key,$(call unit_cov_key,$(name))))
+$(foreach name,$(DET_COVERAGE_NAMES),$(call write_key,$(COVERAGE_ROOT)/$(name)/build.key,$(call det_cov_key,$(name))))
 endif
 ifneq ($(filter coverage-unit-build,$(MAKECMDGOALS)),)
 $(call write_key,$(COVERAGE_UNIT_DIR)/build.key,$(call unit_cov_key,$(call unit_cov_name,$(TB),$(FLIST))))
 endif
 
-.PHONY: coverage coverage-build coverage-run coverage-unit-build coverage-unit-run coverage-report
+.PHONY: coverage coverage-build coverage-run coverage-unit-build coverage-unit-run coverage-det-run coverage-report
 
 # The coverage build takes longer than the simulator's on two cores
 $(COVERAGE_ROOT)/%/build.ok: BUILD_TIMEOUT = $(COVERAGE_BUILD_TIMEOUT)
@@ -86,6 +115,19 @@ $(COVERAGE_ROOT)/unit-%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/unit-%/build.k
 	echo "coverage bench unit-$* built in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
 	touch $@
 
+# Detector benches, each from its own file list
+$(COVERAGE_ROOT)/det-%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/det-%/build.key
+	rm -f $@
+	mkdir -p $(@D)
+	[ -n "$(call det_cov_pair,det-$*)" ] || { echo "det-$* is not in DET_COVERAGE_BENCHES"; exit 1; }
+	$(call need_files,$(call det_cov_flist,$(call det_cov_pair,det-$*)) $(RAM_MODELS_LIST))
+	printf -- '-f %s\n' $(RAM_MODELS_LIST) $(call det_cov_flist,$(call det_cov_pair,det-$*)) > $(@D)/files.f
+	echo "building the coverage bench det-$*"
+	date +%s > $(@D)/build.start
+	$(call cov_compile_quick,$(@D),$(@D)/files.f,$(call det_cov_bench,$(call det_cov_pair,det-$*)))
+	echo "coverage bench det-$* built in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
+	touch $@
+
 $(COVERAGE_ROOT)/%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/%/build.key
 	rm -f $@
 	mkdir -p $(@D)
@@ -98,7 +140,7 @@ $(COVERAGE_ROOT)/%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/%/build.key
 	echo "coverage testbench of $* built in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
 	touch $@
 
-coverage-build: $(COVERAGE_BUILDS) $(COVERAGE_UNIT_BUILDS)
+coverage-build: $(COVERAGE_BUILDS) $(COVERAGE_UNIT_BUILDS) $(DET_COVERAGE_BUILDS)
 
 coverage-unit-build: $(COVERAGE_UNIT_DIR)/build.ok
 
@@ -121,26 +163,38 @@ coverage-unit-run:
 	$(call cov_execute,$(COVERAGE_UNIT_DIR),$(TB),$(SEED),+seed=$(SEED) $(PLUSARGS),$(COVERAGE_UNIT_LOG)); \
 	  rc=$$?; $(call judge_log,$(COVERAGE_UNIT_LOG),$$rc,$(COV_ERROR_PATTERN),$(strip coverage $(TB) $(SEED) $(PLUSARGS)))
 
+# A detector run is a unit bench run in the detector's build folder
+coverage-det-run: COVERAGE_UNIT_DIR = $(COVERAGE_DET_DIR)
+coverage-det-run: coverage-unit-run
+
 # Every line of the top-level list at a coverage configuration whose test is
-# chosen, and every line of the unit list at a chosen file list, JOBS runs at
-# a time, then the report. A failed run fails the target once the report is
+# chosen, every line of the unit list at a chosen file list and the chosen
+# lines of the detector's lists, JOBS runs at a time, then the report. A failed run fails the target once the report is
 # printed.
 coverage:
-	$(call need_files,$(TOP_TESTS) $(UNIT_TESTS) $(COVERAGE_EXCLUSIONS))
+	$(call need_files,$(TOP_TESTS) $(UNIT_TESTS) $(DET_COVERAGE_LISTS) $(COVERAGE_EXCLUSIONS) $(COVERAGE_COVER_WAIVERS))
 	start=$$(date +%s); \
 	$(COVERAGE_MAKE) -j$(COVERAGE_BUILD_JOBS) coverage-build || exit 1; \
 	echo "coverage builds took $$(( $$(date +%s) - start )) s"
-	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES)))
+	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) $(DET_COVERAGE_NAMES)))
 	{ $(call clean_list,$(TOP_TESTS)) | \
 	    awk -v pairs=' $(strip $(COVERAGE_PAIRS)) ' 'index(pairs, " " $$1 "/" $$2 " ") { print "top", $$0 }'; \
 	  $(call clean_list,$(UNIT_TESTS)) | \
 	    awk -v lists=' $(strip $(COVERAGE_UNIT_LISTS)) ' 'index(lists, " " $$2 " ") { print "unit", $$0 }'; \
+	  cat $(DET_COVERAGE_LISTS) | $(call clean_list,-) | \
+	    awk -v benches=' $(strip $(DET_COVERAGE_BENCHES)) ' -v pairs=' $(strip $(DET_COVERAGE_PAIRS)) ' \
+	    '{ test = ""; for (i = 4; i <= NF; i++) if ($$i ~ /^\+test=/) test = substr($$i, 7) } \
+	    index(benches, " " $$1 ":" $$2 " ") && (index(pairs, " " $$2 "/" test " ") || index(pairs, " " $$2 "/* ")) \
+	    { print "det", $$0 }'; \
 	} > $(COVERAGE_ROOT)/runs.list
 	for cfg in $(COVERAGE_CFGS); do \
 	  grep -q "^top $$cfg " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $(TOP_TESTS) at $$cfg"; exit 1; }; \
 	done
 	for list in $(COVERAGE_UNIT_LISTS); do \
 	  grep -q "^unit [^ ]* $$list " $(COVERAGE_ROOT)/runs.list || { echo "no run of $(UNIT_TESTS) with $$list"; exit 1; }; \
+	done
+	for pair in $(DET_COVERAGE_BENCHES); do \
+	  grep -q "^det $${pair%%:*} $${pair#*:} " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $$pair"; exit 1; }; \
 	done
 	echo "running $$(wc -l < $(COVERAGE_ROOT)/runs.list) coverage runs on $(JOBS) jobs"
 	start=$$(date +%s); status=0; running=0; \
@@ -149,8 +203,10 @@ coverage:
 	  if [ $$kind = top ]; then \
 	    $(COVERAGE_MAKE) coverage-run COVERAGE_CFG=$$first COVERAGE_TEST=$$second COVERAGE_SEED=$$seed \
 	      COVERAGE_PLUSARGS="$$plusargs" < /dev/null & \
-	  else \
+	  elif [ $$kind = unit ]; then \
 	    $(COVERAGE_MAKE) coverage-unit-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
+	  else \
+	    $(COVERAGE_MAKE) coverage-det-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
 	  fi; \
 	  running=$$((running + 1)); \
 	done < $(COVERAGE_ROOT)/runs.list; \
@@ -163,6 +219,9 @@ coverage:
 # Merge and report of the counts that the last runs left
 coverage-report:
 	python3 scripts/coverage_report.py --merge-command '$(COV_MERGE_COMMAND)' --merged $(COVERAGE_ROOT)/merged.dat \
-	  --rtl-dir $(COVERAGE_RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MIN) \
+	  --rtl-dir $(COVERAGE_RTL_DIR) $(addprefix --exclusions ,$(COVERAGE_EXCLUSIONS)) --minimum $(COVERAGE_MIN) \
+	  $(addprefix --cover-waivers ,$(COVERAGE_COVER_WAIVERS)) \
+	  $(if $(COVERAGE_CFGS),--expect decoder) $(if $(DET_COVERAGE_BENCHES),--expect detector) \
 	  --report $(COVERAGE_ROOT)/uncovered.txt \
-	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES)))))
+	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) \
+	  $(DET_COVERAGE_NAMES)))))

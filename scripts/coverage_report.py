@@ -11,6 +11,11 @@ from collections import defaultdict
 from pathlib import Path
 
 UNITS = ("in", "mem", "vnu", "cnu", "sched", "term", "out")
+DET_UNITS = ("in", "bmu", "acs", "slots", "fwd", "bwd", "soft", "engine", "out", "regs")
+DESIGN_UNITS = {
+    "decoder": [f"brd_{unit}" for unit in UNITS],
+    "detector": [f"brd_det_{unit}" for unit in DET_UNITS],
+}
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 FUNCTION_START = re.compile(r"^\s*function\b.*?\b(\w+)\s*\(")
 FUNCTION_END = re.compile(r"^\s*endfunction\b")
@@ -149,8 +154,21 @@ def functions(source, path, name):
     return ranges
 
 
-def read_exclusions(path):
-    exclusions = []
+def statement_text(lines):
+    """Each line of a file joined with the lines that follow it up to a semicolon."""
+    numbers = sorted(lines)
+    text = {}
+    for index, number in enumerate(numbers):
+        parts = []
+        for following in numbers[index:index + 20]:
+            parts.append(lines[following].strip())
+            if ";" in lines[following]:
+                break
+        text[number] = " ".join(parts)
+    return text
+
+
+def read_exclusions(path, exclusions):
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             if not text.strip() or text.lstrip().startswith("#"):
@@ -160,11 +178,13 @@ def read_exclusions(path):
             if len(fields) < 3 or len(fields[2].strip()) < 10:
                 sys.exit(f"{origin}: an exclusion needs a file, lines and a written reason")
             exclusions.append(Exclusion(fields[0], fields[1], fields[2].strip(), origin))
-    return exclusions
 
 
 def unit_of(path):
     name = Path(path).stem
+    # Each detector module is a unit of its own
+    if name.startswith("brd_det_"):
+        return name
     for unit in UNITS:
         if name == f"brd_{unit}" or name.startswith(f"brd_{unit}_"):
             return f"brd_{unit}"
@@ -220,7 +240,11 @@ def main():
     parser.add_argument("--merge-command", required=True, help="merge command, output and inputs follow")
     parser.add_argument("--merged", required=True, help="merged coverage file to write")
     parser.add_argument("--rtl-dir", default="rtl")
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--exclusions", action="append", required=True, help="exclusion file, may be repeated")
+    parser.add_argument("--expect", action="append", default=[], choices=sorted(DESIGN_UNITS),
+                        help="design whose every unit must have counts")
+    parser.add_argument("--cover-waivers", action="append", default=[],
+                        help="cover points that no run can reach, in the format of the exclusions")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--count-limit", type=int, default=10**8,
                         help="highest believable count of one cover point in one run")
@@ -266,12 +290,14 @@ def main():
 
     # Source text for the patterns and the report
     source = {}
-    for name in sorted({p.file for p in code}):
+    for name in sorted({p.file for p in code} | {p.file for p in covers if args.cover_waivers}):
         with open(name, encoding="utf-8") as handle:
             source[name] = dict(enumerate((text.rstrip() for text in handle), 1))
 
     # Exclusions
-    exclusions = read_exclusions(args.exclusions)
+    exclusions = []
+    for path in args.exclusions:
+        read_exclusions(path, exclusions)
     counted, excluded = split(code, exclusions, source)
     for _, rule in excluded:
         rule.used += 1
@@ -298,28 +324,66 @@ def main():
     print(f"{'':<{width}}  after:  {summary(counted)}")
     print()
 
-    # Figures by unit after exclusions
-    by_unit = defaultdict(list)
-    by_file = defaultdict(list)
+    # Figures by unit and file, before and after exclusions. Every unit must
+    # reach the minimum on its own.
+    before_unit = defaultdict(list)
+    after_unit = defaultdict(list)
+    before_file = defaultdict(list)
+    after_file = defaultdict(list)
+    for point in code:
+        before_unit[unit_of(point.file)].append(point)
+        before_file[point.file].append(point)
     for point in counted:
-        by_unit[unit_of(point.file)].append(point)
-        by_file[point.file].append(point)
-    rows = [(unit, by_unit[unit]) for unit in [f"brd_{u}" for u in UNITS] + ["shared"] if unit in by_unit]
+        after_unit[unit_of(point.file)].append(point)
+        after_file[point.file].append(point)
+    for design in args.expect:
+        for unit in DESIGN_UNITS[design]:
+            if unit not in before_unit:
+                problems.append(f"no line or branch counts of {unit} ({design})")
+    order = DESIGN_UNITS["decoder"] + DESIGN_UNITS["detector"]
+    units = [u for u in order if u in before_unit] + sorted(u for u in before_unit if u not in order)
+    rows = [(unit, before_unit[unit], after_unit[unit], True) for unit in units]
     if args.files:
-        rows += [(name, by_file[name]) for name in sorted(by_file)]
-    rows.append(("total", counted))
-    width = max(len(name) for name, _ in rows)
-    print(f"{'unit':<{width}}  {'lines':^20}  {'branches':^20}")
-    for name, group in rows:
+        rows += [(name, before_file[name], after_file[name], False) for name in sorted(before_file)]
+    rows.append(("total", code, counted, True))
+    width = max(len(name) for name, *_ in rows)
+
+    def cells(group):
         lh, lt, bh, bt = figures(group)
-        print(f"{name:<{width}}  {lh:>6}/{lt:<6} {percent(lh, lt):5.1f}%  {bh:>6}/{bt:<6} {percent(bh, bt):5.1f}%")
+        return f"{lh:>5}/{lt:<5} {percent(lh, lt):5.1f}%  {bh:>5}/{bt:<5} {percent(bh, bt):5.1f}%"
+
+    print(f"{'':<{width}}  {'before exclusions':^36}  {'after exclusions':^36}")
+    print(f"{'unit':<{width}}  {'lines':^17}  {'branches':^17}  {'lines':^17}  {'branches':^17}")
+    for name, before, after, judged in rows:
+        print(f"{name:<{width}}  {cells(before)}  {cells(after)}")
+        lh, lt, bh, bt = figures(after)
+        if judged and name != "total" and (percent(lh, lt) < args.minimum or percent(bh, bt) < args.minimum):
+            problems.append(f"{name}: lines {percent(lh, lt):.1f}%, branches {percent(bh, bt):.1f}% after exclusions, "
+                            f"below {args.minimum:g}%")
     print(f"{len(excluded)} points excluded by {len(exclusions)} rules, {len(args.runs)} runs merged")
     print()
 
     # Cover statements and covergroup bins, each summed over its instances.
     # Ignored bins are listed but need no hit, and an illegal bin must stay at 0.
+    # A waived point needs no hit and must never be hit. Its pattern is
+    # matched against the whole statement, which starts on the point's line.
+    waivers = []
+    for path in args.cover_waivers:
+        read_exclusions(path, waivers)
+    statements = {name: statement_text(lines) for name, lines in source.items()}
+    waived = {}
+    for point in covers:
+        rule = next((rule for rule in waivers if rule.matches(point, statements)), None)
+        if rule:
+            rule.used += 1
+            waived[point.key()] = rule
+            if point.count > 0:
+                problems.append(f"{rule.origin}: waived cover point {point.label()} was hit {point.count} times")
+    for rule in waivers:
+        if not rule.used:
+            problems.append(f"{rule.origin}: cover waiver matches no cover point")
     covers.sort(key=lambda p: (p.file, p.line, p.column, p.name, p.comment))
-    needed = [p for p in covers if p.bin_type not in ("ignore", "illegal")]
+    needed = [p for p in covers if p.bin_type not in ("ignore", "illegal") and p.key() not in waived]
     missed = [p for p in needed if p.count == 0]
     illegal = [p for p in covers if p.bin_type == "illegal" and p.count > 0]
     properties = sum(1 for p in needed if p.kind == "user")
@@ -327,12 +391,15 @@ def main():
     missed_keys = {point.key() for point in missed}
     for point in covers:
         note = f" ({point.bin_type} bin)" if point.bin_type else ""
-        if point.bin_type in ("ignore", "illegal"):
+        if point.key() in waived:
+            verdict = "waived"
+            note += f" by {waived[point.key()].origin}"
+        elif point.bin_type in ("ignore", "illegal"):
             verdict = "      "
         else:
             verdict = "MISSED" if point.key() in missed_keys else "hit   "
         print(f"  {verdict} {point.count:>10}  {point.label()}{note}")
-    print(f"cover points: {len(needed) - len(missed)} of {len(needed)} hit")
+    print(f"cover points: {len(needed) - len(missed)} of {len(needed)} hit, {len(waived)} waived")
 
     # Every uncovered line and branch, for the next tests
     if args.report:
