@@ -30,8 +30,11 @@ DET_COVERAGE_TESTS_s6_w64_e2 ?= random framing saturated commit_one_beat commit_
 DET_COVERAGE_TESTS_tb ?= *
 DET_COVERAGE_LISTS ?= dv/tests/det_top.list dv/tests/det_units.list
 COVERAGE_MIN ?= 90
-COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt dv/coverage/det_exclusions.txt
-COVERAGE_COVER_WAIVERS ?= dv/coverage/det_cover_waivers.txt
+# Exclusions and cover waivers of each design, taken only when it runs,
+# because a rule that matches nothing fails the report
+COVERAGE_EXCLUSIONS ?= $(if $(COVERAGE_CFGS)$(COVERAGE_UNIT_LISTS),dv/coverage/exclusions.txt) \
+  $(if $(DET_COVERAGE_BENCHES),dv/coverage/det_exclusions.txt)
+COVERAGE_COVER_WAIVERS ?= $(if $(DET_COVERAGE_BENCHES),dv/coverage/det_cover_waivers.txt)
 COVERAGE_RTL_DIR ?= rtl
 COVERAGE_BUILD_TIMEOUT ?= 1800
 # Builds run side by side, each compiling on JOBS jobs

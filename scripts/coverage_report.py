@@ -298,9 +298,13 @@ def main():
     exclusions = []
     for path in args.exclusions:
         read_exclusions(path, exclusions)
+    # A rule counts as used where an earlier rule took the point, so that each
+    # design's file holds its own rule for code they share
     counted, excluded = split(code, exclusions, source)
-    for _, rule in excluded:
-        rule.used += 1
+    for point, _ in excluded:
+        for rule in exclusions:
+            if rule.matches(point, source):
+                rule.used += 1
     for rule in exclusions:
         if not rule.used:
             problems.append(f"{rule.origin}: exclusion matches no coverage point")
