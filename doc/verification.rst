@@ -444,7 +444,7 @@ To see that the benches catch faults, one-line faults were drawn at random from 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL under ``rtl/`` and counts every cover statement of the bound checkers and every bin of the testbench's covergroups. The simulator counts no coverage, so the target builds the top-level testbench with Verilator (the same sources, checkers and DPI model) at three configurations, and the unit benches of brd_cnu and brd_vnu at the shipped size. It runs part of ``dv/tests/top.list`` and ``dv/tests/units.list`` in these builds and merges the counts of all runs. It fails when lines or branches fall below 90% after exclusions, when a cover point is never hit or an illegal bin is hit, when a run fails, when a data file cannot be read and when an exclusion matches nothing. ``scripts/coverage_report.py`` does the merge and the report, and ``build/coverage/uncovered.txt`` lists every uncovered and every excluded point with its source line.
+``make coverage`` measures line and branch coverage of the RTL under ``rtl/`` and counts every cover statement of the bound checkers and every bin of the testbench's covergroups. The simulator counts no coverage, so the target builds the top-level testbench with Verilator (the same sources, checkers and DPI model) at three configurations, and the unit benches of brd_cnu and brd_vnu at the shipped size. It runs part of ``dv/tests/top.list`` and ``dv/tests/units.list`` in these builds and merges the counts of all runs. It fails when the lines or branches of any unit fall below 90% after exclusions, when a cover point is never hit or an illegal bin is hit, when a run fails, when a data file cannot be read and when an exclusion matches nothing. ``scripts/coverage_report.py`` does the merge and the report, and ``build/coverage/uncovered.txt`` lists every uncovered and every excluded point with its source line. The detector's benches run in the same target and report, as `Detector coverage`_ describes.
 
 Verilator places a point on each procedural block and on each arm of an ``if``, ``case`` or ``?:``, including the implied ``else``. We count a line as covered when a point whose lines include it was hit, and a branch for every arm. Continuous assignments without a ``?:``, declarations and instances carry no point, so the figures say nothing about them. Counts are summed over the instances and parameterizations of a module, and a cover statement in a generate loop is counted once over all its instances. Code in a generate branch that no configuration elaborates is not counted at all.
 
@@ -608,6 +608,113 @@ The tests of ``dv/tests/det_top.list`` are ``random`` (at every configuration), 
 ``brd_det_engine_tb`` tests the engine alone against the model, playing the slicer and the merge with writes far ahead of the forward pass or just in front of it, opens and closes at every allowed time, both banks, one-beat windows, windows shorter than A, saturated samples, a slow reader and a reset in mid-traffic. It also checks that a window takes at most W + A cycles in steady state. Its lines in ``dv/tests/det_units.list`` also run in Verilator.
 
 The bound checkers of ``dv/det/checkers`` hold the unit rules: the stream handshakes, slot ownership (no sample slot, alpha buffer or output slot written while in use), windows opened, closed and merged in order, no bank written while it has a window in flight, the candidate bound and the state spread of every recursion step (row D3), and the saturation of every reliability.
+
+Detector coverage
+-----------------
+
+``make coverage`` measures the detector in the same run and the same report as the decoder. Verilator builds ``brd_det_top_tb`` at the shipped configuration and at s6_w64_e2, and ``brd_det_engine_tb`` from ``dv/det/unit/engine/tb.f``, each with the bound checkers and the C model of its file list. The small configuration has six-bit samples and two engines, and its alpha buffers and output slots are small enough to be flops, where the shipped build uses RAM macros. The runs are lines of ``dv/tests/det_top.list`` and ``dv/tests/det_units.list``, chosen by the ``+test=`` name of the line:
+
+============  ==========================================================================================
+build         runs
+============  ==========================================================================================
+default       every line but ``perf`` (seeds 1 to 10): random, framing, saturated, gain_change,
+              commit_one_beat, commit_first_beat, commit_pending, regs, counters, reset_mid
+s6_w64_e2     random (seed 21), and framing, saturated, commit_one_beat, commit_first_beat,
+              commit_pending, counters and reset_mid (seeds 26 to 32)
+engine bench  every line of ``tb.f`` (seeds 1 to 6)
+============  ==========================================================================================
+
+``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this and run in ``make test`` as well, where they passed in the simulator. ``perf`` is left out, because its 12 back-to-back sectors take about four minutes in this build, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations, ``brd_det_chain_tb`` and the engine bench at ``tb_s6_w64.f`` are not run in Verilator. ``make test`` also runs the engine bench's ``tb.f`` lines in Verilator (``make det-vunit-run``), and ``make ci`` leaves those items out, because its coverage item runs the same lines.
+
+Each detector module is a unit of its own in the report, and the target fails when any unit, of the decoder or the detector, is below 90% of its lines or of its branches after exclusions. brd_det_top and brd_det_pkg carry no points. The top holds only instances and continuous assignments, and the functions of the package run at elaboration.
+
+Figures
+~~~~~~~
+
+The figures below are from ``make coverage COVERAGE_CFGS= COVERAGE_UNIT_LISTS= JOBS=4``, which runs the detector's part of the target alone, on the shared 8-core machine at a load average of about 26. Each build's line gives its own runs, and the counts include brd_ram_sp and brd_rst_sync.
+
+=============  ==============================  ==============================  ====
+build          before exclusions               after exclusions                runs
+=============  ==============================  ==============================  ====
+default        681 of 742 lines (91.8%)        681 of 681 lines (100%)         10
+               294 of 320 branches (91.9%)     294 of 294 branches (100%)
+s6_w64_e2      684 of 745 lines (91.8%)        684 of 684 lines (100%)         8
+               296 of 322 branches (91.9%)     296 of 296 branches (100%)
+engine bench   395 of 456 lines (86.6%)        395 of 395 lines (100%)         6
+               156 of 184 branches (84.8%)     156 of 158 branches (98.7%)
+merged         687 of 748 lines (91.8%)        687 of 687 lines (100%)         24
+               298 of 324 branches (92.0%)     298 of 298 branches (100%)
+=============  ==============================  ==============================  ====
+
+==============  ======================  ======================  =================  =================
+unit            lines before            branches before         lines after        branches after
+==============  ======================  ======================  =================  =================
+brd_det_in      122 of 122              47 of 47                122 of 122         47 of 47
+brd_det_bmu     74 of 82 (90.2%)        28 of 30 (93.3%)        74 of 74           28 of 28
+brd_det_acs     9 of 9                  8 of 8                  9 of 9             8 of 8
+brd_det_slots   22 of 22                16 of 16                22 of 22           16 of 16
+brd_det_fwd     74 of 74                30 of 30                74 of 74           30 of 30
+brd_det_bwd     80 of 80                19 of 19                80 of 80           19 of 19
+brd_det_soft    71 of 71                26 of 26                71 of 71           26 of 26
+brd_det_engine  62 of 62                29 of 29                62 of 62           29 of 29
+brd_det_out     52 of 52                35 of 35                52 of 52           35 of 35
+brd_det_regs    105 of 105              52 of 52                105 of 105         52 of 52
+shared          16 of 69 (23.2%)        8 of 32 (25.0%)         16 of 16           8 of 8
+total           687 of 748 (91.8%)      298 of 324 (92.0%)      687 of 687         298 of 298
+==============  ======================  ======================  =================  =================
+
+Without the shared wrappers the detector's own units stand at 671 of 679 lines (98.8%) and 290 of 292 branches (99.3%) before exclusions, and at 100% after. The engine bench alone leaves two branches of its units open, which the top-level runs take.
+
+``dv/coverage/det_exclusions.txt`` holds the detector's two rules, 36 points in all. Both are constant functions that only set a localparam and so run at elaboration: ``distance_limit`` of brd_det_bmu (DMAX, 4 points on 8 lines and 2 branches) and the table functions of brd_ram_sp (32 points), which ``dv/coverage/exclusions.txt`` also excludes for the decoder. Each design's file is read only when that design runs, and a rule counts as used where a rule of the other file took the same point.
+
+Cover points
+~~~~~~~~~~~~
+
+The detector's test plan is covered by covergroup bins of ``brd_det_tb_cover.svh`` and by cover statements of the bound checkers. Each covergroup has a single instance. A cover statement of a checker that is bound into every engine or recursion unit is counted once, summed over its instances, so the engines and slots are told apart by covergroups of the testbench instead. These read ``in_engine_open``, ``in_engine_open_slot``, ``out_engine_rd_en`` and ``out_engine_rd_slot`` of brd_det_top by hierarchical name, sampling each window as it opens in a sample slot and as its first beat is read from an output slot. The counts are those of the 24 runs above, summed over both configurations, so an engine bin counts the windows of engines 0 and 1 at both sizes.
+
+==========================================  ======================================================  ===========
+test plan                                   cover point                                             count
+==========================================  ======================================================  ===========
+every engine in use, both sample slots      ``sample_slot_group.engine_by_slot``, 16 bins           343 to 540
+                                            (8 engines by 2 slots)
+both output slots of every engine           ``output_slot_group.engine_by_slot``, 16 bins           340 to 536
+both banks active                           ``bank_group.bank``, the bank of each sector            35 and 73
+                                            ``backpressure_group.both_banks_in_flight``, cycles     8,270
+                                            with windows of both banks in flight
+a COMMIT pending                            ``commit_group.delayed_copy``                           6
+                                            brd_det_regs checker, a pending commit with windows of  6
+                                            the idle bank in flight, then the copy
+refused writes while pending                ``refusal_group.shadow_write_pending`` and              6 and 4
+                                            ``commit_pending``
+                                            brd_det_regs checker, a COMMIT refused while pending    4
+                                            brd_det_regs checker, a shadow write while pending      6
+a commit in the cycle of a first beat       ``commit_group.commit_in_first_beat_cycle`` and         2 and 2
+                                            ``copy_in_first_beat_cycle``
+                                            brd_det_regs checker, a copy as the first window of a   2
+                                            sector opens
+early tlast                                 ``framing_group.early_tlast``                           31
+                                            brd_det_in checker, tlast before the last beat          44
+missing tlast                               ``framing_group.missing_tlast``                         9
+                                            brd_det_in checker, no tlast on the last beat           9
+a one-beat sector                           ``framing_group.one_beat`` and ``one_beat_after_full``  6 and 5
+                                            brd_det_in checker, a beat that is first and last       11
+                                            brd_det_engine checker, a window of one core beat       48
+a sector shorter than one window            ``framing_group.shorter_than_window``                   2
+output held for a whole window              ``backpressure_group.held_for_window``, cycles in       269
+                                            which a beat has waited W + A cycles or more
+a reliability saturated at 63               brd_det_engine checker ``c_reliability_saturated``      3,738,281
+a branch metric saturated                   brd_det_acs checker ``c_branch_metric_saturated``, a    2,752,541
+                                            step with a metric at BM_MAX (255)
+a path metric that wraps                    brd_det_acs checker ``c_metric_wrap``, the top bit of   94,822
+                                            state 0 falling in a step
+the input held back by full slots           brd_det_in checker, tvalid without tready, and the      35,178 and
+                                            same outside a first beat                               34,142
+                                            ``backpressure_group.input_throttled``                  35,178
+==========================================  ======================================================  ===========
+
+All 145 other cover points of the detector were hit as well: 122 covergroup bins and 23 cover statements in all. One cover statement of the brd_det_engine checker, a close into sample slot 1 in the cycle of the release pulse of slot 1, is never hit and is waived in ``dv/coverage/det_cover_waivers.txt``, which has the same format as the exclusions. brd_det_in takes a slot again only in the cycle after its release pulse, and the engine releases a slot when the backward pass of its window ends, which starts only after that window has closed. So at the top level no window of that slot is open to close in the cycle of the pulse. The six lines of the engine bench, which plays brd_det_in itself, did not hit it either. A waiver that matches no cover point fails the report, and so does a waived point that is hit.
+
+The s6_w64_e2 runs alone hit every point of the table, and miss only bins of the register map, which ``regs`` at the default reaches. ``c_metric_wrap`` looks at state 0 only, which is enough to show the modulo metrics wrapping in use, and ``c_branch_metric_saturated`` counts a metric at BM_MAX, which the saturation of brd_det_bmu gives, and which its saturating arm also shows as a branch point.
 
 Detector performance
 --------------------
