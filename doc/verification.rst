@@ -624,14 +624,14 @@ s6_w64_e2     random (seed 21), and framing, saturated, commit_one_beat, commit_
 engine bench  every line of ``tb.f`` (seeds 1 to 6)
 ============  ==========================================================================================
 
-``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this and run in ``make test`` as well, where they passed in the simulator. ``perf`` is left out, because its 12 back-to-back sectors take about four minutes in this build, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations, ``brd_det_chain_tb`` and the engine bench at ``tb_s6_w64.f`` are not run in Verilator. ``make test`` also runs the engine bench's ``tb.f`` lines in Verilator (``make det-vunit-run``), and ``make ci`` leaves those items out, because its coverage item runs the same lines.
+``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this. They run in ``make test`` as well, and each passed in the simulator with ``make unit``. ``perf`` is left out, because its 12 back-to-back sectors took 251 s in the same kind of build on the loaded machine, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations, ``brd_det_chain_tb`` and the engine bench at ``tb_s6_w64.f`` are not run in Verilator. ``make test`` also runs the engine bench's ``tb.f`` lines in Verilator (``make det-vunit-run``), and ``make ci`` leaves those items out, because its coverage item runs the same lines.
 
 Each detector module is a unit of its own in the report, and the target fails when any unit, of the decoder or the detector, is below 90% of its lines or of its branches after exclusions. brd_det_top and brd_det_pkg carry no points. The top holds only instances and continuous assignments, and the functions of the package run at elaboration.
 
 Figures
 ~~~~~~~
 
-The figures below are from ``make coverage COVERAGE_CFGS= COVERAGE_UNIT_LISTS= JOBS=4``, which runs the detector's part of the target alone, on the shared 8-core machine at a load average of about 26. Each build's line gives its own runs, and the counts include brd_ram_sp and brd_rst_sync.
+The figures below are from ``make coverage COVERAGE_CFGS= COVERAGE_UNIT_LISTS= JOBS=4``, which runs the detector's part of the target alone. A whole ``make coverage JOBS=4`` run gave the same detector figures in its report, which passed with 323 of 323 cover points hit and one waived. Each build's line gives its own runs, and the counts include brd_ram_sp and brd_rst_sync.
 
 =============  ==============================  ==============================  ====
 build          before exclusions               after exclusions                runs
@@ -666,6 +666,11 @@ total           687 of 748 (91.8%)      298 of 324 (92.0%)      687 of 687      
 Without the shared wrappers the detector's own units stand at 671 of 679 lines (98.8%) and 290 of 292 branches (99.3%) before exclusions, and at 100% after. The engine bench alone leaves two branches of its units open, which the top-level runs take.
 
 ``dv/coverage/det_exclusions.txt`` holds the detector's two rules, 36 points in all. Both are constant functions that only set a localparam and so run at elaboration: ``distance_limit`` of brd_det_bmu (DMAX, 4 points on 8 lines and 2 branches) and the table functions of brd_ram_sp (32 points), which ``dv/coverage/exclusions.txt`` also excludes for the decoder. Each design's file is read only when that design runs, and a rule counts as used where a rule of the other file took the same point.
+
+Run time
+~~~~~~~~
+
+The detector's part alone, with its builds up to date, took 3 minutes 33 seconds, of which its 24 runs took 210 s on four jobs. From scratch its builds took 229 s (default), 139 s (s6_w64_e2) and 54 s (engine bench) inside a whole ``make coverage JOBS=4`` run on the shared 8-core machine at a load average of 25 to 37. That run took 49 minutes 18 seconds, 1,787 s for the eight builds, two at a time, and 1,168 s for the 56 runs. The detector's builds came last in the queue and lengthened the build phase by about 210 s. Its report passed, but the target failed, because the decoder's default ``reset_mid`` run reached the 900 s limit of a run under that load. We estimate that the detector adds about 7 minutes to ``make coverage``, and so to ``make ci``, which spends most of its time in that item: about 210 s of builds and about 210 s of runs on four jobs. This is an estimate from the parts above and was not measured by running ``make ci`` with and without the detector.
 
 Cover points
 ~~~~~~~~~~~~
