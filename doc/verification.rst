@@ -663,7 +663,7 @@ shared          16 of 69 (23.2%)        8 of 32 (25.0%)         16 of 16        
 total           687 of 748 (91.8%)      298 of 324 (92.0%)      687 of 687         298 of 298
 ==============  ======================  ======================  =================  =================
 
-Without the shared wrappers the detector's own units stand at 671 of 679 lines (98.8%) and 290 of 292 branches (99.3%) before exclusions, and at 100% after. The engine bench alone leaves two branches of its units open, which the top-level runs take.
+"shared" is brd_ram_sp and brd_rst_sync. Without them the detector's own units stand at 671 of 679 lines (98.8%) and 290 of 292 branches (99.3%) before exclusions, and at 100% after. The engine bench alone leaves two branches of its units open, which the top-level runs take.
 
 ``dv/coverage/det_exclusions.txt`` holds the detector's two rules, 36 points in all. Both are constant functions that only set a localparam and so run at elaboration: ``distance_limit`` of brd_det_bmu (DMAX, 4 points on 8 lines and 2 branches) and the table functions of brd_ram_sp (32 points), which ``dv/coverage/exclusions.txt`` also excludes for the decoder. Each design's file is read only when that design runs, and a rule counts as used where a rule of the other file took the same point.
 
@@ -675,7 +675,7 @@ The detector's part alone, with its builds up to date, took 3 minutes 33 seconds
 Cover points
 ~~~~~~~~~~~~
 
-The detector's test plan is covered by covergroup bins of ``brd_det_tb_cover.svh`` and by cover statements of the bound checkers. Each covergroup has a single instance. A cover statement of a checker that is bound into every engine or recursion unit is counted once, summed over its instances, so the engines and slots are told apart by covergroups of the testbench instead. These read ``in_engine_open``, ``in_engine_open_slot``, ``out_engine_rd_en`` and ``out_engine_rd_slot`` of brd_det_top by hierarchical name, sampling each window as it opens in a sample slot and as its first beat is read from an output slot. The counts are those of the 24 runs above, summed over both configurations, so an engine bin counts the windows of engines 0 and 1 at both sizes.
+The detector's test plan is covered by covergroup bins of ``brd_det_tb_cover.svh`` and by cover statements of the bound checkers. Each covergroup has a single instance. A cover statement of a checker that is bound into every engine or recursion unit is counted once, summed over its instances, so the engines and slots are told apart by covergroups of the testbench instead. These read ``in_engine_open``, ``in_engine_open_slot``, ``out_engine_rd_en`` and ``out_engine_rd_slot`` of brd_det_top by hierarchical name, sampling each window as it opens in a sample slot and as its first beat is read from an output slot. The counts are those of the 24 runs above, summed over both configurations. Engines 0 and 1 exist at both sizes, so their bins count more windows.
 
 ==========================================  ======================================================  ===========
 test plan                                   cover point                                             count
@@ -717,9 +717,9 @@ the input held back by full slots           brd_det_in checker, tvalid without t
                                             ``backpressure_group.input_throttled``                  35,178
 ==========================================  ======================================================  ===========
 
-All 145 other cover points of the detector were hit as well: 122 covergroup bins and 23 cover statements in all. One cover statement of the brd_det_engine checker, a close into sample slot 1 in the cycle of the release pulse of slot 1, is never hit and is waived in ``dv/coverage/det_cover_waivers.txt``, which has the same format as the exclusions. brd_det_in takes a slot again only in the cycle after its release pulse, and the engine releases a slot when the backward pass of its window ends, which starts only after that window has closed. So at the top level no window of that slot is open to close in the cycle of the pulse. The six lines of the engine bench, which plays brd_det_in itself, did not hit it either. A waiver that matches no cover point fails the report, and so does a waived point that is hit.
+Every one of the detector's 145 cover points that needs a hit was hit, 122 covergroup bins and 23 cover statements, the bins of the register map and the accesses included. One cover statement of the brd_det_engine checker, a close into sample slot 1 in the cycle of the release pulse of slot 1, is never hit and is waived in ``dv/coverage/det_cover_waivers.txt``, which has the same format as the exclusions. brd_det_in takes a slot again only in the cycle after its release pulse, and the engine releases a slot when the backward pass of its window ends, which starts only after that window has closed. So at the top level no window of that slot is open to close in the cycle of the pulse. The six lines of the engine bench, which plays brd_det_in itself, did not hit it either. A waiver that matches no cover point fails the report, and so does a waived point that is hit.
 
-The s6_w64_e2 runs alone hit every point of the table, and miss only bins of the register map, which ``regs`` at the default reaches. ``c_metric_wrap`` looks at state 0 only, which is enough to show the modulo metrics wrapping in use, and ``c_branch_metric_saturated`` counts a metric at BM_MAX, which the saturation of brd_det_bmu gives, and which its saturating arm also shows as a branch point.
+The s6_w64_e2 runs alone hit every point of the table, and miss only bins of the register map, which ``regs`` at the default reaches. The stall of the input is counted at brd_det_in, whose checker asserts that the input stalls only while the slot of the beat is still held. ``c_metric_wrap`` looks at state 0 only, which is enough to show the modulo metrics wrapping in use, and ``c_branch_metric_saturated`` counts a metric at BM_MAX, which the saturation of brd_det_bmu gives, and which its saturating arm also shows as a branch point.
 
 Detector performance
 --------------------
