@@ -670,7 +670,7 @@ total           687 of 748 (91.8%)      298 of 324 (92.0%)      687 of 687      
 Run time
 ~~~~~~~~
 
-The detector's part alone, with its builds up to date, took 3 minutes 33 seconds, of which its 24 runs took 210 s on four jobs. From scratch its builds took 229 s (default), 139 s (s6_w64_e2) and 54 s (engine bench) inside a whole ``make coverage JOBS=4`` run on the shared 8-core machine at a load average of 25 to 37. That run took 49 minutes 18 seconds, 1,787 s for the eight builds, two at a time, and 1,168 s for the 56 runs. The detector's builds came last in the queue and lengthened the build phase by about 210 s. Its report passed, but the target failed, because the decoder's default ``reset_mid`` run reached the 900 s limit of a run under that load. Run again alone with ``make coverage-run`` and ``TEST_TIMEOUT=3000``, it passed after 16 minutes 44 seconds at a load average of up to 52, and ``make coverage-report`` over all 56 runs then passed with the detector figures above. We estimate that the detector adds about 7 minutes to ``make coverage``, and so to ``make ci``, which spends most of its time in that item: about 210 s of builds and about 210 s of runs on four jobs. This is an estimate from the parts above and was not measured by running ``make ci`` with and without the detector.
+The detector's part alone, with its builds up to date, took 3 minutes 33 seconds, of which its 24 runs took 210 s on four jobs. From scratch its builds took 229 s (default), 139 s (s6_w64_e2) and 54 s (engine bench) inside a whole ``make coverage JOBS=4`` run on the shared 8-core machine at a load average of 25 to 37. That run took 49 minutes 18 seconds, 1,787 s for the eight builds, two at a time, and 1,168 s for the 56 runs. The detector's builds came last in the queue and lengthened the build phase by about 210 s. Its report passed, but the target failed, because the decoder's default ``reset_mid`` run reached the 900 s limit of a run under that load. Run again alone with ``make coverage-run`` and ``TEST_TIMEOUT=3000``, it passed after 16 minutes 44 seconds at a load average of up to 52, and ``make coverage-report`` over all 56 runs then passed with the detector figures above. A later run of the detector's part from scratch, with the metric comparison and the ``dropout`` test of the engine testbench in place, took 4 minutes 42 seconds at a load average of about 15 (186 s for the builds, two at a time, and 94 s for the runs) and gave the same figures. We estimate that the detector adds 4 to 7 minutes to ``make coverage``, and so to ``make ci``, which spends most of its time in that item: half the detector's build time, since its builds queue behind the decoder's two at a time, and its runs on four jobs. This is an estimate from the parts above and was not measured by running ``make ci`` with and without the detector.
 
 Cover points
 ~~~~~~~~~~~~
