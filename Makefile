@@ -275,6 +275,10 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 15-det-elab "detector elab" "$(RUN_MAKE) det-elab" "" $$build_limit; \
   item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
+    $$(( $(call formal_limit,$(name)) + 120 )); \
+    item 61-formal-cover-$(name) "formal $(name) cover" "$(RUN_MAKE) formal-cover-$(name)" "" \
+    $$(( $(call formal_limit,$(name)) + 120 )); \
+    item 62-formal-planted-$(name) "formal $(name) planted" "$(RUN_MAKE) formal-planted-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 ));) \
 fi; \
 item 12-tables "tables-check" "$(RUN_MAKE) tables-check" "" $$build_limit; \

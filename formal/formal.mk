@@ -1,15 +1,17 @@
 # Formal proofs at the formal configuration, included by the Makefile.
-# `make formal` runs every proof, prints one PASS or FAIL line each and a
-# closing count, and fails if any proof fails.
+# `make formal` runs every proof, its cover and its planted bug, prints one
+# PASS or FAIL line each and a closing count, and fails if any line fails.
 
 FORMAL_MAKEFILE := $(lastword $(MAKEFILE_LIST))
 SBY ?= sby
 FORMAL_SRC_DIR ?= formal
 FORMAL_BUILD_DIR ?= $(or $(BUILD_DIR),build)/formal
 FORMAL_JOBS ?= 2
+FORMAL_PLANTED ?= scripts/formal_planted.py
 
-# Proof name and wall-clock limit in seconds. A proof that runs past its
-# limit is undecided, and undecided is a failure.
+# Proof name and wall-clock limit in seconds. A run past its limit is
+# undecided, and undecided is a failure. The cover and the planted run of a
+# proof have the same limit.
 FORMAL_PROOFS ?= \
   vnu_list:300 \
   vnu_compare:300 \
@@ -27,72 +29,109 @@ FORMAL_PROOFS ?= \
   sched_contract:300 \
   det_acs_bound:600
 
-FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+# Expanded late, so that proofs added below by an include count too
+FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+FORMAL_RUNS = $(foreach name,$(FORMAL_NAMES),formal-$(name) formal-cover-$(name) formal-planted-$(name))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 
-FORMAL_TARGETS := formal formal-run formal-summary $(addprefix formal-,$(FORMAL_NAMES))
+# Tasks of a .sby file: $(call formal_tasks,name,cover) lists the cover
+# tasks, $(call formal_tasks,name,check) the others
+formal_tasks = $$(awk '/^\[/ { in_tasks = ($$0 ~ /^\[tasks\]/); next } \
+  in_tasks && NF { cover = 0; for (i = 1; i <= NF; i++) if ($$i == "cover") cover = 1; \
+  if (("$(2)" == "cover") == cover) print $$1 }' $(FORMAL_SRC_DIR)/$(1).sby | tr '\n' ' ')
+
 FORMAL_SUBMAKE = $(MAKE) -f $(FORMAL_MAKEFILE) SHELL=/bin/bash FORMAL_BUILD_DIR=$(FORMAL_BUILD_DIR)
 
-.PHONY: $(FORMAL_TARGETS)
 ifndef VERBOSE
 .SILENT:
 endif
 
-# The proofs run in a make of this file alone, so that this file also works
+# The runs go to a make of this file alone, so that this file also works
 # without the Makefile around it
 formal:
 	mkdir -p $(FORMAL_BUILD_DIR)
-	rm -f $(FORMAL_BUILD_DIR)/*.result
-	$(FORMAL_SUBMAKE) -k -j$(FORMAL_JOBS) formal-run || true
+	rm -f $(FORMAL_BUILD_DIR)/*/*.result
+	$(FORMAL_SUBMAKE) -k -j$(FORMAL_JOBS) $(FORMAL_RUNS) || true
 	$(FORMAL_SUBMAKE) formal-summary
 
-formal-run: $(addprefix formal-,$(FORMAL_NAMES))
+formal-run:
+	$(FORMAL_SUBMAKE) -k -j$(FORMAL_JOBS) $(FORMAL_RUNS)
 
 # sby copies the sources it lists into its work folders, so it runs from the
-# repository root. Its verdict goes to a result file, and the summary fails
-# the run. A proof has a check task and, for most, a cover task that
-# shows its assumptions leave the checked events reachable. It passes when
-# sby exits cleanly and every task ends in PASS.
-$(addprefix formal-,$(FORMAL_NAMES)): formal-%:
-	mkdir -p $(FORMAL_BUILD_DIR)
-	rm -rf $(FORMAL_BUILD_DIR)/$*_*
-	start=$$(date +%s); \
-	log=$(FORMAL_BUILD_DIR)/$*.log; \
-	if [ ! -f $(FORMAL_SRC_DIR)/$*.sby ]; then \
-	  verdict=FAIL; reason="missing file $(FORMAL_SRC_DIR)/$*.sby"; \
-	elif ! command -v $(SBY) > /dev/null; then \
-	  verdict=FAIL; reason="$(SBY) not found"; \
-	else \
-	  TMPDIR=/tmp timeout -s INT -k 30 $(call formal_limit,$*) \
-	    $(SBY) -f --prefix $(FORMAL_BUILD_DIR)/$* $(FORMAL_SRC_DIR)/$*.sby > $$log 2>&1; \
-	  rc=$$?; \
-	  verdicts=$$(grep -oE '\] DONE \([A-Z]+' $$log | sed 's/.*(//' | sort -u | tr '\n' ' '); \
-	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
-	    verdict=FAIL; reason="undecided after $(call formal_limit,$*) s"; \
-	  elif [ $$rc -eq 0 ] && [ "$$verdicts" = "PASS " ]; then \
-	    verdict=PASS; reason=""; \
-	  elif [ -n "$$verdicts" ]; then \
-	    verdict=FAIL; reason="$${verdicts% }"; \
-	    failed=$$(grep -oE '(failed assertion|unreached cover statement) [^ ]*' $$log | \
-	      sed 's/.* //' | sort -u | head -n 3 | tr '\n' ' '); \
-	    [ -z "$$failed" ] || reason="$$reason, $${failed% }"; \
-	  else \
-	    verdict=FAIL; reason="no verdict, exit status $$rc"; \
-	  fi; \
-	fi; \
-	seconds=$$(( $$(date +%s) - start )); \
-	echo "$$verdict $*$${reason:+ ($$reason)} [$$seconds s]" | tee $(FORMAL_BUILD_DIR)/$*.result; \
-	[ $$verdict = PASS ]
+# repository root. One run is the check tasks of a proof or its cover tasks,
+# and passes when sby exits cleanly and every task ends in PASS. Its line
+# goes to a result file, which the summary counts.
+define formal_sby
+mkdir -p $(FORMAL_BUILD_DIR)/$(1)
+rm -rf $(FORMAL_BUILD_DIR)/$(1)/$(2)_*
+start=$$(date +%s); \
+log=$(FORMAL_BUILD_DIR)/$(1)/$(2).log; \
+label="$(1)$(if $(filter cover,$(2)), cover)"; \
+tasks="$(call formal_tasks,$(1),$(2))"; \
+if [ ! -f $(FORMAL_SRC_DIR)/$(1).sby ]; then \
+  verdict=FAIL; reason="missing file $(FORMAL_SRC_DIR)/$(1).sby"; \
+elif ! command -v $(SBY) > /dev/null; then \
+  verdict=FAIL; reason="$(SBY) not found"; \
+elif [ -z "$${tasks// }" ]; then \
+  verdict=FAIL; reason="no $(2) task in $(FORMAL_SRC_DIR)/$(1).sby"; \
+else \
+  TMPDIR=/tmp timeout -s INT -k 30 $(call formal_limit,$(1)) \
+    $(SBY) -f --prefix $(FORMAL_BUILD_DIR)/$(1)/$(2) $(FORMAL_SRC_DIR)/$(1).sby $$tasks > $$log 2>&1; \
+  rc=$$?; \
+  verdicts=$$(grep -oE '\] DONE \([A-Z]+' $$log | sed 's/.*(//' | sort -u | tr '\n' ' '); \
+  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
+    verdict=FAIL; reason="undecided after $(call formal_limit,$(1)) s"; \
+  elif [ $$rc -eq 0 ] && [ "$$verdicts" = "PASS " ]; then \
+    verdict=PASS; \
+    reason=$$(grep -oE 'Reached cover statement in step [0-9]+ at [^ ]+ [^ ]+' $$log | \
+      sed -E 's/.* step ([0-9]+) at [^ ]+ (.*)/\2 step \1/' | sort -u | tr '\n' ',' | sed 's/,$$//; s/,/, /g'); \
+  elif [ -n "$$verdicts" ]; then \
+    verdict=FAIL; reason="$${verdicts% }"; \
+    failed=$$(grep -oE '(failed assertion|unreached cover statement) [^ ]*' $$log | \
+      sed 's/.* //' | sort -u | head -n 3 | tr '\n' ' '); \
+    [ -z "$$failed" ] || reason="$$reason, $${failed% }"; \
+  else \
+    verdict=FAIL; reason="no verdict, exit status $$rc"; \
+  fi; \
+fi; \
+seconds=$$(( $$(date +%s) - start )); \
+echo "$$verdict $$label$${reason:+ ($$reason)} [$$seconds s]" | tee $(FORMAL_BUILD_DIR)/$(1)/$(2).result; \
+[ $$verdict = PASS ]
+endef
+
+# Pattern rules, so that proofs added after this point get them too. The
+# shorter stem wins, so formal-cover-x never runs as a proof named cover-x.
+formal-%:
+	$(call formal_sby,$*,check)
+
+formal-cover-%:
+	$(call formal_sby,$*,cover)
+
+# The proof on a copy of its sources with its deliberate test bug, which
+# must fail with a counterexample
+formal-planted-%:
+	mkdir -p $(FORMAL_BUILD_DIR)/$*
+	python3 $(FORMAL_PLANTED) $* --build $(FORMAL_BUILD_DIR) --sby-dir $(FORMAL_SRC_DIR) \
+	  --limit $(call formal_limit,$*) | tee $(FORMAL_BUILD_DIR)/$*/planted.result; \
+	[ $${PIPESTATUS[0]} -eq 0 ]
 
 formal-summary:
 	passed=0; failed=0; \
 	for name in $(FORMAL_NAMES); do \
-	  if [ -f $(FORMAL_BUILD_DIR)/$$name.result ] && grep -q '^PASS ' $(FORMAL_BUILD_DIR)/$$name.result; then \
-	    passed=$$((passed + 1)); \
-	  else \
-	    failed=$$((failed + 1)); \
-	    [ -f $(FORMAL_BUILD_DIR)/$$name.result ] || echo "FAIL $$name (no result)"; \
-	  fi; \
+	  for run in check cover planted; do \
+	    result=$(FORMAL_BUILD_DIR)/$$name/$$run.result; \
+	    if [ -f $$result ] && grep -q '^PASS ' $$result; then \
+	      passed=$$((passed + 1)); \
+	    else \
+	      failed=$$((failed + 1)); \
+	      [ -f $$result ] || echo "FAIL $$name $$run (no result)"; \
+	    fi; \
+	  done; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Detector proofs add themselves to FORMAL_PROOFS here
+-include $(FORMAL_SRC_DIR)/det/det_formal.mk
+
+.PHONY: formal formal-run formal-summary

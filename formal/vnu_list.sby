@@ -4,7 +4,7 @@ cover
 
 [options]
 check: mode prove
-check: depth 14
+check: depth 16
 cover: mode cover
 cover: depth 16
 
