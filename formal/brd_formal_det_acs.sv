@@ -108,12 +108,15 @@ module brd_formal_det_acs
     all_ok_q <= first || (&state_ok);
   end
 
-`ifndef BRD_FORMAL_DET_ACS_COVER
   always_comb begin
     if (!first) m_all_ok_before : assume (all_ok_q);
-    if (!first) a_state : assert (state_ok[STATE]);
   end
-`else
+
+`ifdef BRD_FORMAL_DET_ACS_ALL
+  always_comb begin
+    if (!first) a_all_states : assert (&state_ok);
+  end
+`elsif BRD_FORMAL_DET_ACS_COVER
   // Both bounds are reached
   logic widest_gap;
   logic widest_spread;
@@ -130,6 +133,10 @@ module brd_formal_det_acs
   always_comb begin
     if (!first) c_widest_gap : cover (step && widest_gap);
     if (!first) c_widest_spread : cover (widest_spread);
+  end
+`else
+  always_comb begin
+    if (!first) a_state : assert (state_ok[STATE]);
   end
 `endif
 

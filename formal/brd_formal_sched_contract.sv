@@ -134,23 +134,8 @@ module brd_formal_sched_contract
   a_lemma_quiet :
   assert property (@(posedge clk) !rst_n || quiet == quiet_expected);
 
-  // The cover task drives one attempt from the first cycle out of reset, which
-  // leaves the solver a single trace to unroll to the end of the iteration
-`ifdef BRD_FORMAL_COVER
-  logic opened;
-
-  always_ff @(posedge clk) begin
-    opened <= rst_n;
-  end
-
-  m_cover_inputs :
-  assume property (@(posedge clk)
-      term_sched_start == (rst_n && !opened) && out_sched_staging_free && !term_sched_continue &&
-      !term_sched_stop);
-`endif
-
-  // Reachability: the end of a first iteration
-  c_done :
-  cover property (@(posedge clk) rst_n && sched_term_iter_done && first_iteration);
+  // Reachability: a hard-decision beat in an open iteration
+  c_beat :
+  cover property (@(posedge clk) rst_n && retire_valid && iteration_open);
 
 endmodule

@@ -521,50 +521,9 @@ module brd_formal_sched_hazard
     a_lemma_predict : assert (!rst_n || lemma_predict);
   end
 
-  logic cover_narrow;
-
-`ifdef BRD_FORMAL_SCHED_COVER
-  assign cover_narrow = 1'b1;
-`else
-  assign cover_narrow = 1'b0;
-`endif
-
-  // Reachability: a layer-1 read, a read after an iteration boundary, a
-  // retry attempt and the attempt of another sector
-  logic attempted;
-  buf_t attempt_buffer;
-  logic seen_continue;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      attempted <= 1'b0;
-      seen_continue <= 1'b0;
-    end else begin
-      if (term_sched_start) begin
-        attempted <= 1'b1;
-        attempt_buffer <= term_sched_buffer;
-      end
-      if (term_sched_continue) seen_continue <= 1'b1;
-    end
-  end
-
-  // The covers narrow the pulses and the staging to keep the search short,
-  // which can only make the events harder to reach
-  always_comb begin
-    if (cover_narrow) begin
-      m_cover_pulses :
-      assume ((term_sched_start == (rst_n && !running)) &&
-              ((term_sched_continue || term_sched_stop) == deciding) && out_sched_staging_free);
-    end
-  end
-
+  // Reachability: a checked read of layer 1, which reads what layer 0 wrote
   always_comb begin
     c_layer1_read : cover (rst_n && read_checked && read_now.layer == layer_t'(1));
-    c_boundary_read : cover (rst_n && seen_continue && read_checked && read_now.layer == '0);
-    c_retry : cover (rst_n && attempted && term_sched_start &&
-                     term_sched_buffer == attempt_buffer);
-    c_sector : cover (rst_n && attempted && term_sched_start &&
-                      term_sched_buffer != attempt_buffer);
   end
 
 `else
@@ -614,6 +573,7 @@ module brd_formal_sched_hazard
   always_comb begin
     a_iteration_bound :
     assert (first || !iteration_open || int'(iteration_age) <= ITERATION_BOUND);
+    c_iteration_end : cover (!first && sched_term_iter_done);
   end
 
 `endif

@@ -285,6 +285,23 @@ module brd_formal_vnu_sort
 `endif
   end
 
+  // Reachability of each step: a tie decided by the element, an entry with
+  // every other ahead, the last element winning slot 0, and a higher
+  // element ahead of a lower one
+  always_comb begin
+    if (rank_valid) begin
+`ifdef BRD_FORMAL_VNU_COMPARE
+      c_compare_tie : cover (value_pipe[1][3] == value_pipe[1][2] && earlier[3][2]);
+`endif
+`ifdef BRD_FORMAL_VNU_RANK
+      c_winner_last : cover (least[0] == gf_t'(Q - 1) && u_sort.rank[Q-1] == '0);
+`endif
+`ifdef BRD_FORMAL_VNU_KEY
+      c_key_ahead : cover (message_order[Q-1][0] && u_sort.rank[Q-1] == '0);
+`endif
+    end
+  end
+
   // List order, vnu_order
   if (LIST) begin : gen_list
     msg_t [Q-1:0] message;

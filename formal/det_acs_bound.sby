@@ -1,4 +1,6 @@
 [tasks]
+base_forward base
+base_backward base
 forward_0 forward check
 forward_1 forward check
 forward_2 forward check
@@ -35,16 +37,21 @@ cover_forward cover
 cover_backward cover
 
 [options]
+base: mode bmc
+base: depth 6
 check: mode prove
 check: depth 1
 cover: mode cover
 cover: depth 8
 
 [engines]
+base: smtbmc bitwuzla
 check: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
+base_forward: read_slang -D BRD_FORMAL_DET_ACS_ALL rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
+base_backward: read_slang -D BRD_FORMAL_DET_ACS_ALL -G BACKWARD=1 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
 forward_0: read_slang -G BACKWARD=0 -G STATE=0 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
 forward_1: read_slang -G BACKWARD=0 -G STATE=1 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
 forward_2: read_slang -G BACKWARD=0 -G STATE=2 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs

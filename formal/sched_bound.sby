@@ -1,13 +1,21 @@
+[tasks]
+check
+cover
+
 [options]
-mode bmc
-depth 172
+check: mode bmc
+check: depth 172
+cover: mode cover
+cover: depth 140
 
 [engines]
-abc bmc3
+check: abc bmc3
+cover: btor btormc
 
 [script]
 read_slang -D BRD_FORMAL_SCHED_BOUND -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
 prep -top brd_formal_sched_hazard
+cover: chformal -assert -remove
 
 [files]
 rtl rtl

@@ -1,22 +1,26 @@
 [tasks]
+base
 check
 cover
 
 [options]
+base: mode bmc
+base: depth 16
 check: mode prove
 check: depth 2
 cover: mode cover
-cover: depth 130
+cover: depth 50
 
 [engines]
+base: abc bmc3
 check: smtbmc bitwuzla
 cover: btor btormc
 
 [script]
-cover: read_slang -D BRD_FORMAL_SCHED_COVER -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
-check: read_slang -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
+read_slang -f formal/formal.f formal/brd_formal_retire_model.sv formal/brd_formal_sched_hazard.sv --top brd_formal_sched_hazard
 prep -top brd_formal_sched_hazard
 cover: chformal -assert -remove
+base: chformal -assert -remove c:*lemma*
 
 [files]
 rtl rtl

@@ -1,18 +1,24 @@
 [tasks]
 pipe
 transitive
+cover
 
 [options]
-mode prove
-pipe: depth 1
+pipe: mode prove
+pipe: depth 2
+transitive: mode prove
+cover: mode cover
+cover: depth 4
 
 [engines]
 pipe: smtbmc yices
 transitive: abc pdr
+cover: smtbmc yices
 
 [script]
 pipe: read_slang -D BRD_FORMAL_VNU_COMPARE -D BRD_FORMAL_VNU_PIPE -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
 transitive: read_slang -D BRD_FORMAL_VNU_COMPARE -D BRD_FORMAL_VNU_TRANSITIVE -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
+cover: read_slang -D BRD_FORMAL_VNU_COMPARE -D BRD_FORMAL_VNU_PIPE -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
 prep -top brd_formal_vnu_sort
 
 [files]

@@ -1,8 +1,11 @@
 [tasks]
+base
 check
 cover
 
 [options]
+base: mode bmc
+base: depth 4
 check: mode prove
 check: depth 2
 cover: mode cover

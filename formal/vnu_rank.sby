@@ -1,16 +1,23 @@
 [tasks]
 count
 winner
+cover
 
 [options]
-mode prove
+count: mode prove
+winner: mode prove
+cover: mode cover
+cover: depth 4
 
 [engines]
-abc pdr
+count: abc pdr
+winner: abc pdr
+cover: smtbmc yices
 
 [script]
 count: read_slang -D BRD_FORMAL_VNU_RANK -D BRD_FORMAL_VNU_COUNT -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
 winner: read_slang -D BRD_FORMAL_VNU_RANK -D BRD_FORMAL_VNU_WINNER -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
+cover: read_slang -D BRD_FORMAL_VNU_RANK -D BRD_FORMAL_VNU_WINNER -f formal/formal.f formal/brd_formal_vnu_sort.sv --top brd_formal_vnu_sort
 prep -top brd_formal_vnu_sort
 
 [files]

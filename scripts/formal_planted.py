@@ -99,12 +99,22 @@ def run_task(sby_file, task, scratch, limit):
     traces = [trace for trace in glob.glob(os.path.join(f"{prefix}_{task}", "engine_*", "*.vcd"))
               if "induct" not in os.path.basename(trace)]
     if verdict == ["FAIL"] and traces:
-        failed = re.findall(r"failed assertion (\S+) .*?step (\d+)", text)
+        failed = []
+        base = False
+        for line in text.splitlines():
+            if "counterexample trace" in line:
+                base = "[induction]" not in line
+            match = re.search(r"failed assertion (\S+) at \S+(?: step (\d+))?", line)
+            if base and match:
+                failed.append(match.groups())
         if failed:
-            return True, f"{task} fails, {failed[0][0].split('.')[-1]} at step {failed[0][1]}"
+            name, step = failed[0][0].split(".")[-1], failed[0][1]
+            return True, f"{task} fails, {name}" + (f" at step {step}" if step else "")
         return True, f"{task} fails"
     if verdict == ["PASS"] and status == 0:
         return False, f"{task} passes"
+    if verdict == ["UNKNOWN"]:
+        return False, f"{task} UNKNOWN, no counterexample"
     return False, f"{task} {'/'.join(verdict) or 'no verdict'}, exit status {status}"
 
 
@@ -147,7 +157,7 @@ def main():
                     break
                 passed, task_note = run_task(os.path.relpath(sby_copy, scratch), task, scratch, left)
                 notes.append(task_note)
-                if passed or "passes" not in task_note:
+                if passed or not re.search(r" (passes|UNKNOWN)", task_note):
                     break
             note = f"{row['file']}:{row['line']}, " + ", ".join(notes)
     seconds = int(time.time() - start)
