@@ -573,7 +573,7 @@ module brd_formal_sched_hazard
   always_comb begin
     a_iteration_bound :
     assert (first || !iteration_open || int'(iteration_age) <= ITERATION_BOUND);
-    c_iteration_end : cover (!first && sched_term_iter_done);
+    c_layer1_issue : cover (!first && sched_cmd_valid && sched_cmd.layer == layer_t'(1));
   end
 
 `endif

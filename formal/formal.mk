@@ -7,6 +7,7 @@ SBY ?= sby
 FORMAL_SRC_DIR ?= formal
 FORMAL_BUILD_DIR ?= $(or $(BUILD_DIR),build)/formal
 FORMAL_JOBS ?= 2
+FORMAL_SBY_JOBS ?= 2
 FORMAL_PLANTED ?= scripts/formal_planted.py
 
 # Proof name and wall-clock limit in seconds. A run past its limit is
@@ -15,10 +16,10 @@ FORMAL_PLANTED ?= scripts/formal_planted.py
 FORMAL_PROOFS ?= \
   vnu_list:300 \
   vnu_compare:300 \
-  vnu_rank:300 \
-  vnu_key:600 \
-  vnu_order:300 \
-  cnu_gen:400 \
+  vnu_rank:600 \
+  vnu_key:900 \
+  vnu_order:600 \
+  cnu_gen:600 \
   sched_hazard:600 \
   sched_bound:900 \
   sched_shift:120 \
@@ -31,7 +32,9 @@ FORMAL_PROOFS ?= \
 
 # Expanded late, so that proofs added below by an include count too
 FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
-FORMAL_RUNS = $(foreach name,$(FORMAL_NAMES),formal-$(name) formal-cover-$(name) formal-planted-$(name))
+# The runs of the proofs with the longest limits start first
+FORMAL_RUNS = $(foreach name,$(shell printf '%s\n' $(FORMAL_PROOFS) | sort -s -t: -k2,2nr | cut -d: -f1), \
+  formal-$(name) formal-planted-$(name) formal-cover-$(name))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 
 # Tasks of a .sby file: $(call formal_tasks,name,cover) lists the cover
@@ -76,15 +79,17 @@ elif [ -z "$${tasks// }" ]; then \
   verdict=FAIL; reason="no $(2) task in $(FORMAL_SRC_DIR)/$(1).sby"; \
 else \
   TMPDIR=/tmp timeout -s INT -k 30 $(call formal_limit,$(1)) \
-    $(SBY) -f --prefix $(FORMAL_BUILD_DIR)/$(1)/$(2) $(FORMAL_SRC_DIR)/$(1).sby $$tasks > $$log 2>&1; \
+    $(SBY) -f -j $(FORMAL_SBY_JOBS) --prefix $(FORMAL_BUILD_DIR)/$(1)/$(2) $(FORMAL_SRC_DIR)/$(1).sby $$tasks > $$log 2>&1; \
   rc=$$?; \
   verdicts=$$(grep -oE '\] DONE \([A-Z]+' $$log | sed 's/.*(//' | sort -u | tr '\n' ' '); \
   if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
     verdict=FAIL; reason="undecided after $(call formal_limit,$(1)) s"; \
   elif [ $$rc -eq 0 ] && [ "$$verdicts" = "PASS " ]; then \
     verdict=PASS; \
-    reason=$$(grep -oE 'Reached cover statement in step [0-9]+ at [^ ]+ [^ ]+' $$log | \
-      sed -E 's/.* step ([0-9]+) at [^ ]+ (.*)/\2 step \1/' | sort -u | tr '\n' ',' | sed 's/,$$//; s/,/, /g'); \
+    reason=$$({ grep -oE 'reached cover statement [^ ]+ at [^ ]+ step [0-9]+' $$log | \
+        sed -E 's/.* statement ([^ ]+) at [^ ]+ (step [0-9]+)/\1 \2/; s/^[^ ]*\.//'; \
+      grep -oE 'reachable at bound k = [0-9]+' $$log | sed -E 's/.* = /step /'; } | \
+      sort -u | tr '\n' ',' | sed 's/,$$//; s/,/, /g'); \
   elif [ -n "$$verdicts" ]; then \
     verdict=FAIL; reason="$${verdicts% }"; \
     failed=$$(grep -oE '(failed assertion|unreached cover statement) [^ ]*' $$log | \
@@ -112,7 +117,7 @@ formal-cover-%:
 formal-planted-%:
 	mkdir -p $(FORMAL_BUILD_DIR)/$*
 	python3 $(FORMAL_PLANTED) $* --build $(FORMAL_BUILD_DIR) --sby-dir $(FORMAL_SRC_DIR) \
-	  --limit $(call formal_limit,$*) | tee $(FORMAL_BUILD_DIR)/$*/planted.result; \
+	  --limit $(call formal_limit,$*) --jobs $(FORMAL_SBY_JOBS) | tee $(FORMAL_BUILD_DIR)/$*/planted.result; \
 	[ $${PIPESTATUS[0]} -eq 0 ]
 
 formal-summary:

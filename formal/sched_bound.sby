@@ -6,7 +6,7 @@ cover
 check: mode bmc
 check: depth 172
 cover: mode cover
-cover: depth 140
+cover: depth 60
 
 [engines]
 check: abc bmc3

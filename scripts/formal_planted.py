@@ -8,12 +8,23 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FIELDS = ["proof", "file", "line", "old", "new", "reason"]
+running = []
+
+
+def stop(signum, frame):
+    for process in running:
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + signum)
 
 
 def read_rows(path):
@@ -81,17 +92,26 @@ def plant(row, scratch):
     return None
 
 
-def run_task(sby_file, task, scratch, limit):
+def run_task(sby_file, task, scratch, limit, jobs):
     """Run one check task. Returns (failed with a trace, note)."""
     prefix = os.path.join(scratch, "run")
     log = os.path.join(scratch, f"{task}.log")
+    # sby runs in a session of its own, so that a time-out also ends its solvers
     with open(log, "w") as out:
+        process = subprocess.Popen(
+            ["sby", "-f", "-j", str(jobs), "--prefix", prefix, sby_file, task], cwd=scratch,
+            stdout=out, stderr=subprocess.STDOUT, start_new_session=True,
+            env=dict(os.environ, TMPDIR="/tmp"))
+        running[:] = [process]
         try:
-            status = subprocess.run(
-                ["sby", "-f", "--prefix", prefix, sby_file, task], cwd=scratch, stdout=out,
-                stderr=subprocess.STDOUT, timeout=limit,
-                env=dict(os.environ, TMPDIR="/tmp")).returncode
+            status = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGINT)
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
             return False, f"{task} undecided after {limit} s"
     with open(log) as out:
         text = out.read()
@@ -125,7 +145,10 @@ def main():
     parser.add_argument("--sby-dir", default=os.path.join(ROOT, "formal"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--limit", type=int, default=600, help="seconds for the whole run")
+    parser.add_argument("--jobs", type=int, default=2, help="processes of one sby run")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     start = time.time()
     rows = [row for row in read_rows(args.table) if row["proof"] == args.proof]
@@ -155,7 +178,7 @@ def main():
                 if left <= 0:
                     notes.append("no time left")
                     break
-                passed, task_note = run_task(os.path.relpath(sby_copy, scratch), task, scratch, left)
+                passed, task_note = run_task(os.path.relpath(sby_copy, scratch), task, scratch, left, args.jobs)
                 notes.append(task_note)
                 if passed or not re.search(r" (passes|UNKNOWN)", task_note):
                     break
