@@ -1,18 +1,14 @@
 [tasks]
-base
 check
 cover
 
 [options]
-base: mode bmc
-base: depth 26
 check: mode prove
 check: depth 16
 cover: mode cover
 cover: depth 45
 
 [engines]
-base: smtbmc yices
 check: smtbmc yices
 cover: smtbmc yices
 
@@ -20,7 +16,6 @@ cover: smtbmc yices
 read_slang -D BRD_FORMAL_TERM_BOUNDS -f formal/formal.f formal/brd_formal_decoder_model.sv formal/brd_formal_term_handshake.sv formal/brd_formal_term_order.sv --top brd_formal_term_order
 prep -top brd_formal_term_order
 cutpoint w:u_term.select_count w:u_term.work_count
-base: chformal -assert -remove c:*lemma*
 
 [files]
 rtl rtl
