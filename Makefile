@@ -115,7 +115,7 @@ help:
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
 	echo "make perf            200-sector cycle and throughput runs of the default build"
-	echo "make formal          every proof of formal/ at the formal configuration"
+	echo "make formal          every proof of formal/, its cover and its deliberate test bug"
 	echo "make gls             netlist of Z = 32, P = 8 through a top-level test and from unknown values"
 	echo "make det-lint        Verilator and slang on the detector's shipped build"
 	echo "make det-elab        synthesis read of the detector (latches, loops, drivers)"

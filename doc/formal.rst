@@ -8,23 +8,26 @@ At this configuration a sector has 16 symbols in 8 input beats and 4 information
 Running the proofs
 ------------------
 
-``make formal`` runs every proof listed in ``formal/formal.mk``, FORMAL_JOBS at a time (two by default), prints one line per proof and a closing count, and fails if any proof fails::
+``make formal`` runs three things for every proof listed in ``formal/formal.mk``, FORMAL_JOBS at a time (two by default): the proof itself, its cover tasks, and the proof on a copy of the sources with a deliberate test bug. It prints one line for each and a closing count, and fails if any line fails::
 
-    PASS vnu_list [26 s]
+    PASS vnu_list [41 s]
+    PASS vnu_list cover (c_list step 14) [24 s]
+    PASS vnu_list planted (rtl/brd_vnu_issue.sv:216, check fails, a_list_fill at step 14) [32 s]
     ...
-    PASS sched_bound [336 s]
-    14 passed, 0 failed
+    45 passed, 0 failed
 
-``make ci`` runs each proof as an item of its own beside the simulations, with a limit of its wall-clock limit plus two minutes.
+The three runs of a proof are also targets of their own (``make formal-vnu_list``, ``make formal-cover-vnu_list`` and ``make formal-planted-vnu_list``), and ``make ci`` runs each as an item beside the simulations, with a limit of the proof's wall-clock limit plus two minutes. So a proof that stops failing on its bug, or a cover that is no longer reached, fails CI like a proof that fails.
 
-Each proof has a wall-clock limit in ``formal/formal.mk``. A proof still running at its limit is undecided and counts as failed. The logs and work folders are in ``build/formal``. Most proofs have a second task that asks the solver for a trace reaching the checked events (a fourth sector report, a second status beat, a layer-1 APP read), which shows that the assumptions do not rule the checks out. A proof passes only if both tasks pass.
+Each proof has a wall-clock limit in ``formal/formal.mk``, which also holds for its cover and planted runs. A run still going at its limit is undecided and counts as failed. The logs and work folders of a proof are in ``build/formal/<name>``. The tasks of a ``.sby`` file whose line holds the word ``cover`` are its cover tasks, and all other tasks make up the proof. A run passes when sby exits cleanly and every task ends in PASS, which for a cover task means that every cover statement was reached.
+
+The detector proofs of ``formal/det`` add themselves to FORMAL_PROOFS in ``formal/det/det_formal.mk``, which ``formal/formal.mk`` includes, and get the same three runs.
 
 ==============  ==============  ==========================================================  ======================  =========
 proof           units           what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 14 steps   15 s
+vnu_list        brd_vnu         every V2C list starts with (0, 0), holds no value above     k-induction, 16 steps   15 s
                                 saturation and carries fill = min(last + offset, MSG_MAX)
-vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and the        k-induction, 1 step,    23 s
+vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and the        k-induction, 2 steps,   23 s
                                 compares of its keys, and the compares are transitive       and PDR, unbounded
 vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          60 s
                                 the compares
@@ -63,19 +66,97 @@ det_acs_bound   brd_det_acs     the two candidates of every compare of the detec
 
 The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running. sby runs the tasks of one proof side by side, so a proof with several tasks (vnu_key, cnu_gen) uses more than one core for part of its run. The last ``make formal`` on the proofs as they are, three at a time beside a coverage run, passed all 14 in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
 
+Showing that a proof can fail
+-----------------------------
+
+A proof that passes tells us nothing if it could not have failed. Its assumptions may rule out every trace in which the checked event happens, or its checks may never see such an event. So every proof has two more runs, and it counts only while both pass.
+
+The cover tasks ask the solver for a trace to the event that the property is about, under exactly the assumptions of the proof and no narrowing of their own. They drop the assertions, because a cover only needs reachability, and the lemmas that the proof assumes stay assumed. A reached cover shows that the assumptions leave the event in.
+
+The planted run applies a deliberate test bug to a copy of the sources and runs the proof on it. It passes only if the proof fails with a counterexample trace. ``formal/planted.tsv`` holds one bug for each proof: the file, the line number, the text the line must hold, the text that replaces it and a short reason. ``scripts/formal_planted.py`` copies the sources that the proof's ``.sby`` file lists into ``build/formal/<name>/planted``, checks that the line still holds the old text, replaces it, and runs the tasks of the proof one by one until one fails with a trace. A row whose line no longer holds its text fails, so the table has to follow edits of the RTL. The run fails if no task fails with a trace (a task that passes, or an induction step that fails while its base case passes, is no kill), and at once on an error or at the time limit. The bugs live only in the table and in the copy, and the product has no switch or parameter for them.
+
+The table gives each deliberate test bug, the task and assertion at which the proof fails on it, and the cover statements with the step at which the solver reached them. A step counts cycles from reset, or from the start state for sched_shift and sched_bound.
+
+==============  ==============================  ==================================  ==================================  ==============================
+proof           file and line                   deliberate bug                      the proof fails (task: assertion)   cover reached at step
+==============  ==============================  ==================================  ==================================  ==============================
+vnu_list        rtl/brd_vnu_issue.sv:216        the fill wraps instead of           check: a_list_fill at step 14       c_list step 14
+                                                saturating
+vnu_compare     rtl/brd_vnu_sort.sv:38          a tie puts the higher element       pipe: l_compare at step 1           c_compare_tie step 1
+                                                first
+vnu_rank        rtl/brd_vnu_sort.sv:65          the rank adder leaves out its last  count: l_rank_one_more              c_winner_last step 1
+                                                compare
+vnu_key         formal/brd_formal_vnu_sort.sv:  the assumed counting lemmas of the  base: l_key_rank at step 1          c_key_ahead step 1
+                180                             rank adders never apply
+vnu_order       rtl/brd_vnu_sort.sv:86          the select gives the neighbour of   base: a_left_out at step 3          c_boundary_tie step 3
+                                                the ranked element
+cnu_gen         rtl/brd_cnu_gen.sv:112          a pair sum wraps instead of         stage: l_stage_pair at step 2       c_pair_wins step 3,
+                                                saturating                                                              c_saturated step 3
+sched_hazard    rtl/brd_sched.sv:255            the interlock ignores the sequence  base: a_read_after_retire at step   c_layer1_read step 43
+                                                number of the pointer               13
+sched_bound     rtl/brd_sched.sv:254            the interlock waits for one column  check: a_iteration_bound at step    c_layer1_issue step 40
+                                                more than it needs                  135
+sched_shift     rtl/brd_sched.sv:282            extrinsic bank 0 skips its hold     check: a_shifted at step 1          c_shifted_done step 1
+                                                time
+ingest_order    rtl/brd_in.sv:235               the report carries an inverted tag  base: a_report_tag at step 11       c_early_tlast step 2,
+                                                                                                                        c_fourth_report step 35,
+                                                                                                                        c_input_idle step 3,
+                                                                                                                        c_missing_tlast step 9
+term_order      rtl/brd_term.sv:192             a zero-syndrome result carries an   base: a_result_tag at step 14       c_fourth_result step 18,
+                                                inverted tag                                                            c_zero_syndrome step 14
+term_bounds     rtl/brd_term.sv:208             a start names the inverted channel  check: a_buffer_range at step 14    c_limit step 21, c_retry step
+                                                buffer                                                                  23
+out_order       rtl/brd_out.sv:261              the status beat carries an          check: a_status_tag at step 10      c_second_status step 19,
+                                                inverted tag                                                            c_status_held step 10,
+                                                                                                                        c_status_never_held step 19
+sched_contract  rtl/brd_sched.sv:409            the iteration ends after its first  base: a_done_in_iteration at step   c_beat step 35
+                                                layer                               46
+det_acs_bound   rtl/det/brd_det_acs.sv:43       the first candidate adds its        base_forward: a_all_states at step  c_widest_gap step 5,
+                                                branch metric twice                 3                                   c_widest_spread step 5
+==============  ==============================  ==================================  ==================================  ==============================
+
+The planted bug of vnu_key is not in the RTL. That proof cuts the rank adders and takes the compares from the lemma of vnu_compare, so no line of brd_vnu_sort is left in its cone: a wrong compare or rank adder breaks a lemma of vnu_compare or vnu_rank, which fail on it, and only makes the assumptions of vnu_key contradictory. Its bug therefore switches off the two counting lemmas of the rank adders that it assumes (a strictly larger set ahead gives a larger rank, one more entry ahead a rank one higher), which shows that the key order rests on them. Each of the two should give the key order alone, so a bug in only one of them would leave the proof standing: a first try that weakened the subset lemma to allow equal ranks gave no answer within 600 s. The cover shows that the lemmas together leave a rank stage with a higher element ahead of a lower one.
+
+What was wrong
+~~~~~~~~~~~~~~
+
+Most planted bugs first gave no counterexample at all. A k-induction proof checks the first k cycles from reset in its base case and closes the rest by the induction step, and in nine proofs the base case ended before the first cycle in which anything was checked: vnu_list (k = 14, first list at cycle 14), vnu_compare (k = 1, first rank stage at cycle 1), vnu_key (k = 1), vnu_order (k = 2, first list at cycle 3), det_acs_bound (k = 1, where cycle 0 is the reset and nothing is asserted), ingest_order (k = 4, first report at cycle 11), term_order (k = 14, first result taken at cycle 14) and sched_hazard and sched_contract (k = 2, first checked read at cycle 13, first beat near cycle 35). The proofs were sound, since the induction step carried them, but on a wrong design each could only end undecided, which fails ``make formal`` without a trace to show why. We raised k where that was cheap (vnu_list to 16, the pipeline task of vnu_compare to 2). The others got a task ``base``, a bounded run from reset past the first checked event, which checks the properties without the induction lemmas, so that its counterexample is one of a property. The induction depths of those proofs are unchanged. term_bounds sees its first start within its base case of 16 cycles, but a retry after a failed retry, the bug we tried first, shows only at cycle 24, and a base run that deep made the proof too slow, so its bug is a start that names the wrong channel buffer.
+
+The covers of sched_hazard and sched_contract added assumptions of their own: every pulse as early as the rules allow and the staging always free, and a single start in the first cycle. Those are gone. Without them the solver cannot unroll a whole iteration within the limit, so the covers now reach the first events of the properties (a checked read of layer 1 and a beat in an open iteration), and the earlier reachability of an iteration boundary, a retry and a done pulse, shown only under the narrowing, is no longer claimed. The det_acs_bound cover left out the assumption of its proof (every state passed in the cycle before), which it now keeps. vnu_compare, vnu_rank, vnu_key and sched_bound had no cover, and now have one.
+
+The clocked assertions and assumptions of the wrappers (``assume property (@(posedge clk) expr)``) are sampled in the same step as an immediate one in this flow: a clocked assumption on an input holds at the last step of a trace. So the form itself hid no trace here. The one registered assumption, the check of every state in the cycle before in det_acs_bound, constrains only from the next cycle by design, and its base tasks assert every state, so the first state to fail shows.
+
+Three bugs we tried first did not break their property, and the proofs rightly passed them. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound: the iteration still ends within 134 cycles, so the bound has slack for those holds. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound: the spread of the metrics stays within the bound whichever candidate each compare takes, so the proof says nothing about the choice itself. That the compare picks the better candidate is argued in `Detector recursion bound`_, not proved.
+
+What is proved and what is argued
+---------------------------------
+
+Proved by the solver, each with a reached cover and a planted bug that fails it:
+
+* The decoder proofs of the table above, at the formal configuration only (Z = 4, P = 2, NB_COLS = 4, N_M = 4, W_M = 6, the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``), each on its own units with free neighbours kept to the rules of `Assumptions and cut points`_. All are unbounded except sched_bound, which is bounded at 172 cycles from the pulse and so covers the whole iteration bound of 134 cycles.
+* det_acs_bound on brd_det_acs at the word lengths of ``brd_det_pkg``, which is the unit's only size, in both directions of the recursion and unbounded.
+
+Argued, not proved:
+
+* Every decoder property at any configuration other than the formal one. The simulations at the other configurations check the same rules as assertions of the bound checkers (`Simulation counterparts`_).
+* The iteration bound formula at other configurations, the sector latency bound as a whole (its parts are proved, their composition in `Sector latency`_ is ours), and the step of the iteration bound beyond its 172 cycles (a staging hold longer than DRAIN + 3 cycles, see `Iteration bound`_).
+* The retire side of the brd_sched proofs, which is a model of brd_mem, brd_vnu and brd_cnu (`Assumptions and cut points`_), and the contract of vnu_list with its neighbours.
+* The step from the sort order to ``vnu_cnu_list``, the row accumulator of the check node, the V2C and APP datapath values, and the reset rules of :doc:`interface`.
+* That each compare of the detector recursion picks the better candidate, which follows from det_acs_bound by the argument of `Detector recursion bound`_.
+
 Message order and saturation
 ----------------------------
 
 The V2C list of every lane is proved on brd_vnu, and its order on brd_vnu_sort alone, with a free message in every cycle, which covers every message the issue pipeline can hand it. The C2V messages are proved on brd_cnu_gen with free row states, which covers both of its instances in brd_cnu (the old and the new C2V).
 
-vnu_list drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 14 steps with two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start. Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
+vnu_list drives brd_vnu with free APP words, old C2V messages, commands and offsets. The contract adds only four rules: the old C2V arrives with the APP words, a command addresses a block of the code (layer below 3), a command comes only after the first attempt start, and a new offset arrives only when no command is in flight, which brd_sched guarantees by draining the datapath between attempts. The wrapper carries the attempt offset beside the issue pipeline and checks every list on ``vnu_cnu_list`` against it. The proof closes by k-induction at 16 steps, two more than it needs, so that its base case reaches the first list at cycle 14. It has two lemmas: the output valid follows the input valid by LAT_VNU_ISSUE cycles, and the offset register holds the offset of the last start. Entry 0 is a constant in the RTL and every value is six bits wide, so the head and saturation checks are short. The fill rule is the part that needs the offset lemma.
 
 The sort ranks each entry by counting the entries ahead of it and picks slot k as the entry of rank k. That the ranks order the list is a counting argument, and in one piece it defeated every engine (PDR, k-induction with yices and bitwuzla, and the bounded engines of ABC each ran out of time). We split it into four proofs on the same wrapper, ``formal/brd_formal_vnu_sort.sv``, where one define picks the step. Each step asserts its own lemmas and assumes only lemmas asserted by an earlier step, and the rank adders are a cut point wherever their lemmas stand in for them.
 
 ============  ==========================================================  ===================  ===============================
 proof         asserts                                                     assumes              engine
 ============  ==========================================================  ===================  ===============================
-vnu_compare   the rank stage holds the message of its list and exactly    nothing              k-induction (1 step), PDR
+vnu_compare   the rank stage holds the message of its list and exactly    nothing              k-induction (2 steps), PDR
               the compares of its keys, and the compares are transitive
 vnu_rank      counting facts of the rank adders for any compares (no      transitive compares  PDR
               entry ahead gives rank 0, a strictly larger set ahead a
@@ -93,8 +174,6 @@ vnu_order     the list in (value, element) order, each slot value the     vnu_ke
 The key of an entry is (value, field element), so equal values go to the lower element as :doc:`algorithm` requires, and on ``vnu_cnu_list`` the element of entry k is its deviation XOR the hard decision. The vnu_order cover task reaches a list whose last slot ties with an element left out.
 
 cnu_gen drives brd_cnu_gen with free row states, output columns and first-iteration flags, and its stage enables as brd_cnu drives them. The wrapper builds every term of the check-node rule of :doc:`algorithm` at W_M + 1 bits, with no saturation, and checks that each reliability of the C2V message is at most MSG_MAX, at most every one of its terms, and equal to one of them or to MSG_MAX. So every reliability is exactly min(MSG_MAX, F, pair terms), and no sum wraps. The proof has two tasks. The stage task proves by k-induction at 3 steps that the pair stage holds the saturated terms of its message, and the hard decision of each message. The output task assumes that lemma and proves the reliabilities and the zero message of the first iteration at 1 step. With W_M bits no reliability can exceed MSG_MAX by its width alone, so the range check is the weakest part and the exact minimum is what the proof adds. Its cover task reaches a saturated pair sum and a pair term below the one-deviation term.
-
-sby runs the tasks of a proof side by side, so vnu_key (five tasks) and cnu_gen (three) use more than one core for part of their run. The times in the table above are wall-clock times of ``make formal-<name>`` with one other proof running.
 
 These proofs leave some steps to simulation:
 
@@ -118,9 +197,9 @@ The proof is unbounded. It closes by k-induction at depth 2 with these lemmas on
 * The groups in flight are at most one layer ahead of the last write and the head at most two. While an iteration runs, the last write belongs to it or is the end of the iteration before, and between iterations the delay line is empty.
 * The retire prediction of brd_sched matches the delay line, and an extrinsic bank that is still held was taken by the group on the line EXT_BANK_HOLD - 1 - count cycles back.
 
-The lemmas compare sequence numbers only by their difference, so they hold through the wrap of the 8-bit number, and the induction covers every iteration, iteration boundary, retry attempt and new sector, not only the first. As a check that the proof can fail, the interlock with the sequence number comparison removed (the fault of design-review row R9) gives a stale layer-1 read 13 cycles after reset.
+The lemmas compare sequence numbers only by their difference, so they hold through the wrap of the 8-bit number, and the induction covers every iteration, iteration boundary, retry attempt and new sector, not only the first. Its deliberate test bug removes the sequence number comparison from the interlock (the fault of design-review row R9), and the base task then finds a stale layer-1 read 13 cycles after reset.
 
-The cover task shows from reset a checked layer-1 read (cycle 43), a checked read of layer 0 after an iteration boundary (cycle 125), a retry attempt (a start with the buffer of the attempt before) and the attempt of another sector (both cycle 123). To keep its search short it gives every pulse as soon as the rules allow and keeps the staging free, which can only make the events harder to reach.
+The cover task reaches from reset, with free pulses and a free staging flag, a checked read of layer 1, which reads what layer 0 wrote (step 43).
 
 The proofs leave out what the model stands for. That the datapath retires as the delay line does is asserted in simulation by the brd_mem checker, not proved, and the rules on brd_term's pulses are to be proved on brd_term. The unit is reset once, at the start. The values on the APP words are not looked at, only which layer wrote a symbol last.
 
@@ -133,7 +212,7 @@ Every iteration ends within
 
 cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
 
-sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles.
+sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles. Its cover task reaches the first command of layer 1 from the start state (step 40), so the assumptions let the iteration run past the drain of layer 0. The end of the iteration, more than 100 cycles out, is too deep for a cover within the limit, but the deliberate test bug shows traces of 135 cycles under the same assumptions.
 
 The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
 
@@ -146,7 +225,7 @@ The order from the input stream to the output stream is proved unit by unit, and
 * term_order: brd_term with sector reports in buffer turn, each only to a buffer whose last result was taken, the decoder model below, free result ready and free registers. Every result taken must carry the buffer, tag and length error of the oldest reported sector without a result, and a result offered must stay unchanged until it is taken. The proof closes by k-induction at 14 steps with lemmas on what brd_term holds for each sector (tags, loaded flags, the sector being decoded, the sectors in the load pipeline).
 * term_bounds: the same wrapper with ``BRD_FORMAL_TERM_BOUNDS`` defined, which swaps the order assertions for those of the handshake toward brd_sched (a start only between attempts and on a buffer below 3, exactly one continue or stop after each iteration end), the attempt bounds of `Sector latency`_, and that no hard-decision beat arrives while a result is offered. It closes by k-induction at 16 steps with lemmas on the attempt (state against the handshake, iteration count, sampled registers). Together in one proof the two sets did not close in ten minutes.
 * out_order: brd_out with results offered by a free source that holds each until it is taken, free output ready, and free hard-decision, channel and APB inputs, except that no hard-decision beat arrives while a result is offered. Every status beat carries the tag and length error of the last result taken, follows exactly BEATS_OUT data beats, and is followed in the next cycle by the release of that result's buffer. A result is taken only when no other is in output, and two releases are never in consecutive cycles.
-* sched_contract: the wrapper of sched_hazard, which holds brd_sched, the delay-line retire side and the rules of the brd_term handshake that term_bounds proves, inside ``formal/brd_formal_sched_env.sv``. It proves the rules of the decoder model on brd_sched itself (see below). The environment derives the hard-decision beats from the delay line: column j of a group retires LAT_LAST_TO_RETIRE + j cycles after the group's last column, LAT_MEM_WRITE cycles ahead of its APP write, and two groups whose retires meet count as overlapping output phases. The proof is unbounded and closes by k-induction at 2 steps. The lemmas of sched_hazard are asserted again in it, and three more tie the wrapper's record to the unit: the iteration open in the wrapper is the one brd_sched runs and agrees with it on the first iteration, the staging is still awaited only while nothing of layer 2 has been issued in the iteration, and the count of cycles since the last beat matches the beats still on the delay line. With the staging wait removed from brd_sched the proof fails at the staging lemma. Its cover task drives a single attempt from the first cycle and reaches the done pulse at step 122.
+* sched_contract: the wrapper of sched_hazard, which holds brd_sched, the delay-line retire side and the rules of the brd_term handshake that term_bounds proves, inside ``formal/brd_formal_sched_env.sv``. It proves the rules of the decoder model on brd_sched itself (see below). The environment derives the hard-decision beats from the delay line: column j of a group retires LAT_LAST_TO_RETIRE + j cycles after the group's last column, LAT_MEM_WRITE cycles ahead of its APP write, and two groups whose retires meet count as overlapping output phases. The proof is unbounded and closes by k-induction at 2 steps. The lemmas of sched_hazard are asserted again in it, and three more tie the wrapper's record to the unit: the iteration open in the wrapper is the one brd_sched runs and agrees with it on the first iteration, the staging is still awaited only while nothing of layer 2 has been issued in the iteration, and the count of cycles since the last beat matches the beats still on the delay line. With the staging wait removed from brd_sched the proof fails at the staging lemma. Its cover task reaches a hard-decision beat in an open iteration (step 35).
 
 The decoder model (``formal/brd_formal_decoder_model.sv``) stands in for brd_sched and the datapath in term_order and term_bounds. An iteration runs from a start or continue pulse to a done pulse at a free time, carries any number of hard-decision beats of layers 0 to 2 with free contents, and ends no earlier than LAST_BEAT_TO_DONE (4) cycles after its last beat, as the retire pointer delays the done pulse of brd_sched. The first iteration of an attempt sends layer-2 beats and ends only once the staging has been seen free. sched_contract checks each of these rules as an assertion on brd_sched, with the retire that the environment derives from the delay line of the retire model as the hard-decision beat, which is where brd_vnu puts it (``vnu_hd_valid`` comes with the retire, LAT_MEM_WRITE cycles ahead of its APP write). The contract proof found that the model had held the done pulse back one cycle too long (five cycles after the last beat where brd_sched can give it after four), which left the earliest done pulse out of term_order. The model now allows it, and both brd_term proofs pass with it.
 
@@ -167,7 +246,7 @@ retry after a failed first attempt               term_bounds     ``c_retry``
 stop at the iteration limit without convergence  term_bounds     ``c_limit``
 status beat held by output back-pressure         out_order       ``c_status_held``
 second status beat, output never held            out_order       ``c_status_never_held``
-end of the first iteration of an attempt         sched_contract  ``c_done``
+beat in an open iteration                        sched_contract  ``c_beat``
 ===============================================  ==============  =======================
 
 Sector latency
@@ -276,7 +355,7 @@ The detector's recursion unit brd_det_acs keeps its path metrics modulo 2^PM_W a
 
 The bound rests on one lemma. Two states that differ only in state bit i have metrics at most (4 - i) * BM_MAX apart in the forward unit and (i + 1) * BM_MAX apart in the backward unit, where bit 0 is the oldest bit of the state. The lemma is inductive: the predecessors of two such states are either the same states or again a pair one bit apart, one bit further from the newest decision, and one branch metric adds at most BM_MAX. The two candidates of a compare come from a pair that differs in the oldest bit (forward) or the newest bit (backward), which the lemma holds within 4 * BM_MAX, so the candidates differ by at most 5 * BM_MAX.
 
-In one piece the induction did not close in 15 minutes with yices or bitwuzla. We therefore split it by state. Task ``forward_s`` (and ``backward_s``) asserts for state s only its four pairs and the candidates of the compares that take s as their first predecessor. It assumes that every state passed in the cycle before, through a register of the wrapper. This is sound because in any trace the first cycle in which some state fails is a counterexample to that state's own task. Each task closes by k-induction at one step with bitwuzla, which closes forward_0 in seconds where yices had not after five minutes. sby runs the 34 tasks side by side, and the whole proof took 120 s. The cover tasks reach a compare whose candidates are exactly 1,275 apart and a state 1,020 above state 0, both at step 5.
+In one piece the induction did not close in 15 minutes with yices or bitwuzla. We therefore split it by state. Task ``forward_s`` (and ``backward_s``) asserts for state s only its four pairs and the candidates of the compares that take s as their first predecessor. It assumes that every state passed in the cycle before, through a register of the wrapper. This is sound because in any trace the first cycle in which some state fails is a counterexample to that state's own task. Each task closes by k-induction at one step with bitwuzla, which closes forward_0 in seconds where yices had not after five minutes. Because cycle 0 is the reset, where nothing is asserted, the one-step base case of these tasks checks nothing, so two bounded tasks (``base_forward`` and ``base_backward``) check every state from reset for 6 cycles. The cover tasks, under the same assumption, reach a compare whose candidates are exactly 1,275 apart and a state 1,020 above state 0, both at step 5.
 
 The proof shows the bound on the wrapped metrics of the RTL. That each compare then picks the truly better candidate follows by induction over the steps, which is argued, not proved by the solver. The metrics start equal and so agree with the true metrics modulo 2^PM_W. While they agree, the wrapped difference of two candidates is congruent to their true difference, and the true difference is at most 1,275 by the trellis argument of :doc:`det_interface` (every state is reached from every other in four bits). Two numbers that are congruent modulo 4,096 and both at most 1,275 in size are equal, so the compare decides as true arithmetic would, and the metrics still agree after the step. A version of the wrapper that carried a reference recursion in true arithmetic and checked the unit against it did not close in ten minutes for a single state. The cover tasks do not reach a compare whose candidates lie on both sides of the wrap, which needs about 14 steps. The unit simulation wraps the metrics many times.
 

@@ -28,7 +28,7 @@ FORMAL_PROOFS ?= \
   term_bounds:300 \
   out_order:300 \
   sched_contract:300 \
-  det_acs_bound:600
+  det_acs_bound:900
 
 # Expanded late, so that proofs added below by an include count too
 FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
