@@ -64,7 +64,9 @@ det_acs_bound   brd_det_acs     the two candidates of every compare of the detec
                                 below half the range
 ==============  ==============  ==========================================================  ======================  =========
 
-The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running. sby runs the tasks of one proof side by side, so a proof with several tasks (vnu_key, cnu_gen) uses more than one core for part of its run. The last ``make formal`` on the proofs as they are, three at a time beside a coverage run, passed all 14 in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
+The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
+
+With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. Our runs of the present form were made while the machine carried a load of 25 to 50 on its 8 cores, and there the proofs took up to five times their earlier times (vnu_key 571 s, det_acs_bound 558 s, vnu_order 425 s, term_order 352 s, cnu_gen 352 s, sched_hazard 309 s). Under that load vnu_rank and sched_bound did not finish within their limits, in the earlier form of ``make formal`` as much as in the present one. The model of vnu_rank is the same AIG, bit for bit, as the one that passed in 80 s at the start of those runs, and that of sched_bound has the same inputs, registers and gates as before, so we read these time-outs as load, not as a change of the proofs. We raised the limits of vnu_rank, vnu_order and cnu_gen to 600 s and those of vnu_key and det_acs_bound to 900 s, to leave room for tasks that now run two at a time. In those runs the cover and planted runs of the 15 proofs took 793 s together, most of it in the covers of vnu_key, sched_bound and vnu_rank, and the base tasks added about 200 s to vnu_key and 130 s to vnu_order.
 
 Showing that a proof can fail
 -----------------------------
