@@ -66,7 +66,7 @@ det_acs_bound   brd_det_acs     the two candidates of every compare of the detec
 
 The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
 
-With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. Our runs of the present form were made while the machine carried a load of 25 to 50 on its 8 cores, and there the proofs took up to five times their earlier times (vnu_key 571 s, det_acs_bound 558 s, vnu_order 425 s, term_order 352 s, cnu_gen 352 s, sched_hazard 309 s). Under that load vnu_rank and sched_bound did not finish within their limits, in the earlier form of ``make formal`` as much as in the present one. The model of vnu_rank is the same AIG, bit for bit, as the one that passed in 80 s at the start of those runs, and that of sched_bound has the same inputs, registers and gates as before, so we read these time-outs as load, not as a change of the proofs. We raised the limits of vnu_rank, vnu_order and cnu_gen to 600 s and those of vnu_key and det_acs_bound to 900 s, to leave room for tasks that now run two at a time. In those runs the cover and planted runs of the 15 proofs took 793 s together, most of it in the covers of vnu_key, sched_bound and vnu_rank, and the base tasks added about 200 s to vnu_key and 130 s to vnu_order.
+With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. Our runs of the present form were made while the machine carried a load of 16 to 50 on its 8 cores. The last ``make formal`` with FORMAL_JOBS=4 took 1,246 s and passed 42 of its 45 runs. The checks of vnu_rank, sched_bound and det_acs_bound were undecided at their limits of then (600, 900 and 900 s) in the first quarter of an hour, when the load was highest. Run again with longer limits, vnu_rank passed in 856 s and sched_bound in 1,146 s, and det_acs_bound had passed in 558 s in the run before. vnu_key took 887 s. The model of vnu_rank is the same AIG, bit for bit, as the one that passed in 80 s before the load rose, and that of sched_bound has the same inputs, registers and gates as before, so we read these times as load, not as a change of the proofs. We raised the limits of vnu_order and cnu_gen to 600 s, of vnu_rank to 900 s and of vnu_key, sched_bound and det_acs_bound to 1,200 s. In that run the cover and planted runs took 533 s together (389 s and 144 s), about 2 minutes of the wall time on four jobs, and the base tasks added about 200 s to vnu_key and 130 s to vnu_order. A run of the earlier form of ``make formal`` on four jobs, under the heavier load before, had four of the 12 proofs it finished undecided at their limits when it was stopped, so we have no clean difference of wall time between the two forms.
 
 Showing that a proof can fail
 -----------------------------

@@ -16,19 +16,19 @@ FORMAL_PLANTED ?= scripts/formal_planted.py
 FORMAL_PROOFS ?= \
   vnu_list:300 \
   vnu_compare:300 \
-  vnu_rank:600 \
-  vnu_key:900 \
+  vnu_rank:900 \
+  vnu_key:1200 \
   vnu_order:600 \
   cnu_gen:600 \
   sched_hazard:600 \
-  sched_bound:900 \
+  sched_bound:1200 \
   sched_shift:120 \
   ingest_order:300 \
   term_order:600 \
   term_bounds:300 \
   out_order:300 \
   sched_contract:300 \
-  det_acs_bound:900
+  det_acs_bound:1200
 
 # Expanded late, so that proofs added below by an include count too
 FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
