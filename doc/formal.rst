@@ -20,7 +20,7 @@ The three runs of a proof are also targets of their own (``make formal-vnu_list`
 
 Each proof has a wall-clock limit in ``formal/formal.mk``, which also holds for its cover and planted runs. A run still going at its limit is undecided and counts as failed. The logs and work folders of a proof are in ``build/formal/<name>``. The tasks of a ``.sby`` file whose line holds the word ``cover`` are its cover tasks, and all other tasks make up the proof. A run passes when sby exits cleanly and every task ends in PASS, which for a cover task means that every cover statement was reached.
 
-The detector proofs of ``formal/det`` add themselves to FORMAL_PROOFS in ``formal/det/det_formal.mk``, which ``formal/formal.mk`` includes, and get the same three runs.
+The detector proofs of ``formal/det`` add themselves to FORMAL_PROOFS in ``formal/det/det_formal.mk``, which ``formal/formal.mk`` includes. Their ``.sby`` files are found in ``formal/det``, their rows go into the same table of deliberate test bugs, and they get the same three runs.
 
 ==============  ==============  ==========================================================  ======================  =========
 proof           units           what is proved                                              method                  time

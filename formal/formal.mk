@@ -37,11 +37,15 @@ FORMAL_RUNS = $(foreach name,$(shell printf '%s\n' $(FORMAL_PROOFS) | sort -s -t
   formal-$(name) formal-planted-$(name) formal-cover-$(name))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 
+# The .sby file of a proof, in formal/ or, for the detector, formal/det/
+formal_sby_file = $(firstword $(wildcard $(FORMAL_SRC_DIR)/$(1).sby $(FORMAL_SRC_DIR)/det/$(1).sby) \
+  $(FORMAL_SRC_DIR)/$(1).sby)
+
 # Tasks of a .sby file: $(call formal_tasks,name,cover) lists the cover
 # tasks, $(call formal_tasks,name,check) the others
 formal_tasks = $$(awk '/^\[/ { in_tasks = ($$0 ~ /^\[tasks\]/); next } \
   in_tasks && NF { cover = 0; for (i = 1; i <= NF; i++) if ($$i == "cover") cover = 1; \
-  if (("$(2)" == "cover") == cover) print $$1 }' $(FORMAL_SRC_DIR)/$(1).sby | tr '\n' ' ')
+  if (("$(2)" == "cover") == cover) print $$1 }' $(call formal_sby_file,$(1)) | tr '\n' ' ')
 
 FORMAL_SUBMAKE = $(MAKE) -f $(FORMAL_MAKEFILE) SHELL=/bin/bash FORMAL_BUILD_DIR=$(FORMAL_BUILD_DIR)
 
@@ -71,15 +75,15 @@ start=$$(date +%s); \
 log=$(FORMAL_BUILD_DIR)/$(1)/$(2).log; \
 label="$(1)$(if $(filter cover,$(2)), cover)"; \
 tasks="$(call formal_tasks,$(1),$(2))"; \
-if [ ! -f $(FORMAL_SRC_DIR)/$(1).sby ]; then \
-  verdict=FAIL; reason="missing file $(FORMAL_SRC_DIR)/$(1).sby"; \
+if [ ! -f $(call formal_sby_file,$(1)) ]; then \
+  verdict=FAIL; reason="missing file $(call formal_sby_file,$(1))"; \
 elif ! command -v $(SBY) > /dev/null; then \
   verdict=FAIL; reason="$(SBY) not found"; \
 elif [ -z "$${tasks// }" ]; then \
-  verdict=FAIL; reason="no $(2) task in $(FORMAL_SRC_DIR)/$(1).sby"; \
+  verdict=FAIL; reason="no $(2) task in $(call formal_sby_file,$(1))"; \
 else \
   TMPDIR=/tmp timeout -s INT -k 30 $(call formal_limit,$(1)) \
-    $(SBY) -f -j $(FORMAL_SBY_JOBS) --prefix $(FORMAL_BUILD_DIR)/$(1)/$(2) $(FORMAL_SRC_DIR)/$(1).sby $$tasks > $$log 2>&1; \
+    $(SBY) -f -j $(FORMAL_SBY_JOBS) --prefix $(FORMAL_BUILD_DIR)/$(1)/$(2) $(call formal_sby_file,$(1)) $$tasks > $$log 2>&1; \
   rc=$$?; \
   verdicts=$$(grep -oE '\] DONE \([A-Z]+' $$log | sed 's/.*(//' | sort -u | tr '\n' ' '); \
   if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
@@ -116,7 +120,7 @@ formal-cover-%:
 # must fail with a counterexample
 formal-planted-%:
 	mkdir -p $(FORMAL_BUILD_DIR)/$*
-	python3 $(FORMAL_PLANTED) $* --build $(FORMAL_BUILD_DIR) --sby-dir $(FORMAL_SRC_DIR) \
+	python3 $(FORMAL_PLANTED) $* --build $(FORMAL_BUILD_DIR) --sby $(call formal_sby_file,$*) \
 	  --limit $(call formal_limit,$*) --jobs $(FORMAL_SBY_JOBS) | tee $(FORMAL_BUILD_DIR)/$*/planted.result; \
 	[ $${PIPESTATUS[0]} -eq 0 ]
 

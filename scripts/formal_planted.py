@@ -142,7 +142,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("proof")
     parser.add_argument("--table", default=os.path.join(ROOT, "formal", "planted.tsv"))
-    parser.add_argument("--sby-dir", default=os.path.join(ROOT, "formal"))
+    parser.add_argument("--sby", help="the proof's .sby file, formal/<proof>.sby by default")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--limit", type=int, default=600, help="seconds for the whole run")
     parser.add_argument("--jobs", type=int, default=2, help="processes of one sby run")
@@ -152,7 +152,7 @@ def main():
 
     start = time.time()
     rows = [row for row in read_rows(args.table) if row["proof"] == args.proof]
-    sby_path = os.path.join(args.sby_dir, f"{args.proof}.sby")
+    sby_path = os.path.abspath(args.sby or os.path.join(ROOT, "formal", f"{args.proof}.sby"))
     if len(rows) != 1:
         note = f"{len(rows)} rows in {os.path.relpath(args.table, ROOT)}"
         passed = False
@@ -171,8 +171,8 @@ def main():
         note = plant(row, scratch)
         passed = False
         if note is None:
-            tasks = [name for name, cover in sby_tasks(sby_path) if not cover] or [""]
-            notes = []
+            tasks = [name for name, cover in sby_tasks(sby_path) if not cover]
+            notes = [] if tasks else ["no check task"]
             for task in tasks:
                 left = int(args.limit - (time.time() - start))
                 if left <= 0:
