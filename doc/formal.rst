@@ -66,7 +66,7 @@ det_acs_bound   brd_det_acs     the two candidates of every compare of the detec
 
 The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
 
-With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. Our runs of the present form were made while the machine carried a load of 16 to 50 on its 8 cores. The last ``make formal`` with FORMAL_JOBS=4 took 1,246 s and passed 42 of its 45 runs. The checks of vnu_rank, sched_bound and det_acs_bound were undecided at their limits of then (600, 900 and 900 s) in the first quarter of an hour, when the load was highest. Run again with longer limits, vnu_rank passed in 856 s and sched_bound in 1,146 s, and det_acs_bound had passed in 558 s in the run before. vnu_key took 887 s. The model of vnu_rank is the same AIG, bit for bit, as the one that passed in 80 s before the load rose, and that of sched_bound has the same inputs, registers and gates as before, so we read these times as load, not as a change of the proofs. We raised the limits of vnu_order and cnu_gen to 600 s, of vnu_rank to 900 s and of vnu_key, sched_bound and det_acs_bound to 1,200 s. In that run the cover and planted runs took 533 s together (389 s and 144 s), about 2 minutes of the wall time on four jobs, and the base tasks added about 200 s to vnu_key and 130 s to vnu_order. A run of the earlier form of ``make formal`` on four jobs, under the heavier load before, had four of the 12 proofs it finished undecided at their limits when it was stopped, so we have no clean difference of wall time between the two forms.
+With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. We ran ``make formal`` with FORMAL_JOBS=4 in both forms at the same time, on the shared machine at a load of 20 to 30 on its 8 cores. The earlier form passed its 15 proofs in 823 s, and the present one passed all 45 runs in 888 s, so the covers, the planted bugs and the base tasks add about 65 s of wall time on four jobs. In that run the covers took 251 s and the planted runs 135 s of run time in all. The slowest runs were det_acs_bound (686 s, against 308 s with all its tasks at once), sched_bound (646 s) and vnu_key (360 s). In earlier runs at a load of up to 50, vnu_rank, sched_bound and det_acs_bound were undecided at their limits of then (600, 900 and 900 s) and passed in 856 s, 1,146 s and 558 s with longer limits. The model of vnu_rank was the same AIG, bit for bit, as one that had passed in 80 s, so we read those times as load. We raised the limits of vnu_order and cnu_gen to 600 s, of vnu_rank to 900 s and of vnu_key, sched_bound and det_acs_bound to 1,200 s.
 
 Showing that a proof can fail
 -----------------------------
