@@ -115,7 +115,7 @@ help:
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
 	echo "make perf            200-sector cycle and throughput runs of the default build"
-	echo "make formal          every proof of formal/ at the formal configuration"
+	echo "make formal          every proof of formal/, its cover and its deliberate test bug"
 	echo "make gls             netlist of Z = 32, P = 8 through a top-level test and from unknown values"
 	echo "make det-lint        Verilator and slang on the detector's shipped build"
 	echo "make det-elab        synthesis read of the detector (latches, loops, drivers)"
@@ -276,6 +276,10 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 15-det-elab "detector elab" "$(RUN_MAKE) det-elab" "" $$build_limit; \
   item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
+    $$(( $(call formal_limit,$(name)) + 120 )); \
+    item 61-formal-cover-$(name) "formal $(name) cover" "$(RUN_MAKE) formal-cover-$(name)" "" \
+    $$(( $(call formal_limit,$(name)) + 120 )); \
+    item 62-formal-planted-$(name) "formal $(name) planted" "$(RUN_MAKE) formal-planted-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 ));) \
 fi; \
 item 12-tables "tables-check" "$(RUN_MAKE) tables-check" "" $$build_limit; \
