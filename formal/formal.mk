@@ -27,8 +27,11 @@ FORMAL_PROOFS ?= \
   sched_contract:300 \
   det_acs_bound:600
 
+-include $(FORMAL_SRC_DIR)/det/det_formal.mk
+
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 formal_limit = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
+formal_sby = $(firstword $(wildcard $(FORMAL_SRC_DIR)/$(1).sby $(FORMAL_SRC_DIR)/det/$(1).sby) $(FORMAL_SRC_DIR)/$(1).sby)
 
 FORMAL_TARGETS := formal formal-run formal-summary $(addprefix formal-,$(FORMAL_NAMES))
 FORMAL_SUBMAKE = $(MAKE) -f $(FORMAL_MAKEFILE) SHELL=/bin/bash FORMAL_BUILD_DIR=$(FORMAL_BUILD_DIR)
@@ -58,13 +61,13 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	rm -rf $(FORMAL_BUILD_DIR)/$*_*
 	start=$$(date +%s); \
 	log=$(FORMAL_BUILD_DIR)/$*.log; \
-	if [ ! -f $(FORMAL_SRC_DIR)/$*.sby ]; then \
-	  verdict=FAIL; reason="missing file $(FORMAL_SRC_DIR)/$*.sby"; \
+	if [ ! -f $(call formal_sby,$*) ]; then \
+	  verdict=FAIL; reason="missing file $(call formal_sby,$*)"; \
 	elif ! command -v $(SBY) > /dev/null; then \
 	  verdict=FAIL; reason="$(SBY) not found"; \
 	else \
 	  TMPDIR=/tmp timeout -s INT -k 30 $(call formal_limit,$*) \
-	    $(SBY) -f --prefix $(FORMAL_BUILD_DIR)/$* $(FORMAL_SRC_DIR)/$*.sby > $$log 2>&1; \
+	    $(SBY) -f --prefix $(FORMAL_BUILD_DIR)/$* $(call formal_sby,$*) > $$log 2>&1; \
 	  rc=$$?; \
 	  verdicts=$$(grep -oE '\] DONE \([A-Z]+' $$log | sed 's/.*(//' | sort -u | tr '\n' ' '); \
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \

@@ -1,0 +1,6 @@
+# Detector proofs at the detector's formal configuration
+FORMAL_PROOFS += \
+  det_merge:900 \
+  det_handshake:300 \
+  det_slots:300 \
+  det_banks:300
