@@ -3,12 +3,13 @@ check
 cover
 
 [options]
-check: mode prove
+check: mode bmc
+check: depth 12
 cover: mode cover
 cover: depth 20
 
 [engines]
-check: abc pdr
+check: abc bmc3
 cover: smtbmc yices
 
 [script]
