@@ -284,3 +284,98 @@ Simulation counterparts
 -----------------------
 
 The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. The brd_det_acs checker asserts after every start that the candidates of each compare differ by at most 5 * BM_MAX and the state metrics by at most 4 * BM_MAX, both modulo 2^PM_W, and covers a spread of 3 * BM_MAX. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
+
+Detector proofs
+---------------
+
+The stream, slot and bank rules of brd_det_top are proved at a detector configuration small enough for the solvers: SAMPLE_W = 6, W = 16, A = 4, E = 2 and N_BITS = 24, set in ``formal/det/brd_det_formal_cfg_pkg.sv``. At this size PRE = POST = 8 samples, a window has one or two beats, a sample slot holds four rows, and a sector of full length has three beats in two windows, the second of them one beat long. Window g goes to engine g mod 2 and slot (g div 2) mod 2, so the engines and slots turn as at the default. The wrappers are in ``formal/det/`` and the proofs are listed in ``formal/det/det_formal.mk``.
+
+We first ran the proofs on the whole of brd_det_top with the datapath left out by the tools (only its control reaches the checks). That did not scale. The first output beat can leave 38 cycles after reset, 36 after the first input beat, and the last beat of a full-length sector about 60 cycles after reset, while bounded model checking took 212 s to reach 45 cycles and more than a minute for each cycle after that, and PDR did not close in five minutes. Each proof is therefore a wrapper around one unit, with its neighbours replaced by free inputs kept to their rules, as for the decoder.
+
+==============  ==============  ==========================================================  ======================  =========
+proof           unit            what is proved                                              method                  time
+==============  ==============  ==========================================================  ======================  =========
+det_merge       brd_det_out     every output beat is the next beat of the next window in    bounded, 12 cycles      12 s
+                                window order, with the window's tag, and tlast is high
+                                exactly on the last beat of a window that ended its
+                                sector on tlast
+det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          7 s
+                                tuser until it is taken
+det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          1 s
+                                between the close of its window and its release by the
+                                backward pass
+det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   12 s
+                                is in flight, each bank's count equals its windows in       unbounded
+                                flight, and a pending commit copies in the first cycle
+                                the idle bank has no window in flight
+==============  ==============  ==========================================================  ======================  =========
+
+The times are those of ``make formal-<name>`` with both tasks of the proof, on the shared machine with other work running. The four proofs together take under a minute.
+
+Merge order and handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.sv``. It stands in for the engines' output slots: a free input fills a free slot with a window record (tag, 1 to W/8 beats, last and tlast), the record holds until the merge reads the window's last beat, and the slot is free again from the next cycle. The slots fill in any order, which covers every order in which the engines finish, and the output data is free. A reference in the wrapper keeps, for every slot, the windows it was filled with until their last beat has left (at most two at a time, which it asserts), and walks the windows in order over the stream. Every beat taken from ``m_axis`` must be the next beat of the window the reference expects, with that window's tag, and tlast must be high exactly on the last beat of a window with last and tlast set. A beat with no window to match fails.
+
+det_merge is bounded at 12 cycles. Within them the read pointer passes all 2E slots and comes back to the first with the output queue full, the longest stretch of the merge's state before it repeats (the merge keeps only its read pointer, the read in flight and four queue entries). That this covers every longer run is argued, not proved. PDR did not close in seven minutes, and the bounded check takes over a minute for each cycle past 12. det_handshake holds on every trace (PDR).
+
+Sample slots
+~~~~~~~~~~~~
+
+det_slots drives brd_det_in with a free input stream, held until taken, and a free active bank. The engines are replaced by free releases, under one rule: a slot is released only after its window has closed. The wrapper marks a slot closed from the close it receives until its release, and asserts that the slicer neither writes nor closes a window into a closed slot. The backward pass reads a slot only while it is closed, and the forward pass of a closed window reads it too, so no pass of the engine sees a write of another window. Before the close, the slicer writes a slot only for the window that took it, which is argued from the stall rule of :doc:`det_design`, not proved.
+
+Parameter banks
+~~~~~~~~~~~~~~~
+
+det_banks drives brd_det_regs with free APB accesses (kept to APB4), window opens, sector ends and window departures. The wrapper models the windows in flight by bank with the rules of :doc:`det_interface`: the first window of a sector opens on the active bank and its others on the same bank, the newest window of an open sector stays until the next one opens or the sector ends (it closes only then), and at most 4E + 4 windows are in flight. Windows may leave in any order. It watches one bit of the parameter sets, a free constant, so the proof holds for every bit, and asserts that the bit of a bank does not change across a cycle in which the bank had a window in flight or opening. It also asserts that the count of each bank in brd_det_regs equals the model's count, so neither count wraps while fewer than 256 windows are in flight, and that a pending commit copies in the first cycle in which the idle bank has no window in flight. The proof closes by k-induction with two lemmas: the open sector keeps a window on its bank, and the windows in flight fit the bound. The base case runs 12 cycles, so that the deliberate test bug below is caught.
+
+The limit of 4E + 4 windows in flight is argued. A window in flight holds its sample slot until its backward pass releases it, its output slot from the start of the backward pass until the merge has read it, and after that has beats in the four-entry merge queue. At the default that is 36 windows, far below the 256 that the 8-bit counts hold.
+
+Deliberate test bugs and covers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proof has one deliberate test bug in ``formal/planted.tsv``, applied to a copy of the sources, and its proof must fail on it with a counterexample. Each proof also has a cover task under exactly the assumptions of its check.
+
+==============  ==============================================================  ===============================================
+proof           deliberate test bug                                             verdict on the copy
+==============  ==============================================================  ===============================================
+det_merge       the merge reads one beat past the end of every window           fails, ``a_beat_in_order`` at step 4
+det_handshake   the output queue drops its head whether or not it was taken     fails, ``a_output_held`` at step 5
+det_slots       the slicer takes a sample slot without waiting for its release  fails, ``a_no_close_when_closed`` at step 7
+det_banks       a commit copies into the idle bank while its windows are in     fails, ``a_bank_held`` at step 9
+                flight
+==============  ==============================================================  ===============================================
+
+==============  ==========================================================================================================
+proof           covers reached
+==============  ==========================================================================================================
+det_merge       a window of one beat with tlast leaves (step 4), a window of W/8 beats without it leaves (step 5), and a beat
+                leaves while its slot already holds the next window (step 4)
+det_handshake   a held beat is taken (step 5), and a beat is held with the queue full (step 7)
+det_slots       each engine writes one slot while its other slot is closed (steps 4 and 5), and writes a slot one or two
+                cycles after its release (steps 6 and 7)
+det_banks       a commit waits while both banks have windows in flight (step 6), each bank is copied in the cycle after its
+                last window left (steps 6 and 9), and a window opens on the idle bank (step 4)
+==============  ==========================================================================================================
+
+Latency and commit bound
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The latency from the last input beat of a sector to its last output beat, with ``m_axis_tready`` always high, is argued from the RTL and not proved. Let C be the core beats of the sector's last window, A' = A (or 0 when that window is the sector's first), and D the cycles from the acceptance of the last input beat to the start of that window's forward pass. The forward pass then reads A' + 8C samples, the backward pass starts the cycle after it ends (the last window has no post samples) and takes 8C - 3 cycles, the branch metric pipeline, the recursion and the soft output add 17 cycles until the output slot is ready, and the merge reads the C beats one a cycle and puts the last on ``m_axis`` two cycles after its read. That gives
+
+    L = D + A' + 17C + 16
+
+when the merge and the output slot do not hold the backward pass. At the default a full last window has C = 24 and A' = 32, so L = D + 456. ``make det-perf`` measured 465 cycles over 200 back-to-back sectors, which puts D at 9 cycles, and the requirement of 600 cycles leaves D up to 144. At the formal configuration the formula gives 35 cycles for a one-beat sector after reset (D = 2), against 36 cycles for the first output beat reached in the whole-block runs above. D is bounded by the forward pass of the window before in the same engine, which is not proved here.
+
+det_banks proves that a pending commit copies in the first cycle in which the idle bank has no window in flight. Once the input stops with no sector open, every window in flight leaves within L cycles of its sector's last input beat, so the commit completes within L + 1 cycles of the stop. That step is argued only.
+
+What is argued only
+~~~~~~~~~~~~~~~~~~~
+
+* That every input beat accepted by brd_det_top leaves as exactly one output beat is proved only for the merge. The window records that brd_det_in sends (beats, tag, last and tlast, across early tlast, a sector closed at N_BITS without tlast and one-beat sectors) and the engine's copy of them into its output slot are checked in simulation by the brd_det_in and brd_det_out checkers, not proved. No proof shows that a window is never lost.
+* No output slot rewritten before the merge has read all its beats is not proved. The brd_det_engine checker asserts that the soft output never writes a slot that is ready for the merge, and the brd_det_out checker that a slot is freed only with the read of its last beat.
+* The input stream's hold rule binds the source. det_slots assumes it, and the brd_det_in checker asserts it of the testbench.
+* The latency and commit bounds, the limit of windows in flight, and det_merge beyond 12 cycles, as argued above.
+* Everything is proved at the formal configuration only.
+
+The proved rules are also assertions of the bound checkers: the brd_det_out checker asserts the window order with tags and tlast and the output hold, the brd_det_engine checker that a sample slot is not written after its window closed or while its backward pass reads it, nor closed again before its release, and the brd_det_regs checker the bank counts, the copy only with no window in flight and the copy of a pending commit into a free idle bank.

@@ -97,6 +97,10 @@ module brd_det_engine_checker
       in_engine_wr_en |-> !slot_closed[in_engine_wr_slot])
   else $error("sample slot %0d written after its window closed", in_engine_wr_slot);
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_engine_close |-> !slot_closed[in_engine_close_slot])
+  else $error("sample slot %0d closed again before its release", in_engine_close_slot);
+
   // Reads of written rows only
   assert property (@(posedge clk) disable iff (!rst_n)
       fwd_rd_en |-> written[fwd_rd_slot][fwd_rd_row])
