@@ -3,4 +3,5 @@ FORMAL_PROOFS += \
   det_merge:900 \
   det_handshake:300 \
   det_slots:300 \
+  det_windows:300 \
   det_banks:300

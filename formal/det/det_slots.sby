@@ -12,8 +12,8 @@ check: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -f rtl/det/brd_det.f formal/det/brd_det_formal_cfg_pkg.sv formal/det/brd_formal_det_slots.sv --top brd_formal_det_slots
-prep -top brd_formal_det_slots
+read_slang -f rtl/det/brd_det.f formal/det/brd_det_formal_cfg_pkg.sv formal/det/brd_formal_det_in.sv --top brd_formal_det_in
+prep -top brd_formal_det_in
 
 [files]
 rtl rtl
