@@ -301,16 +301,25 @@ det_merge       brd_det_out     every output beat is the next beat of the next w
                                 sector on tlast
 det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          7 s
                                 tuser until it is taken
-det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          1 s
+det_windows     brd_det_in      every window opens and closes in the engine and slot of     PDR, unbounded          4 s
+                                its number with the record of a reference framing (tag,
+                                first window, bank, core beats, post samples, last and
+                                tlast), across early tlast, a sector closed at N_BITS
+                                without tlast and one-beat sectors
+det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          2 s
                                 between the close of its window and its release by the
                                 backward pass
+det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      89 s
+                                of its open and the beats, last and tlast of its close,
+                                and no output slot is written while the merge has beats
+                                of it left to read
 det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   12 s
                                 is in flight, each bank's count equals its windows in       unbounded
                                 flight, and a pending commit copies in the first cycle
                                 the idle bank has no window in flight
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are those of ``make formal-<name>`` with both tasks of the proof, on the shared machine with other work running. The four proofs together take under a minute.
+The times are those of ``make formal-<name>`` with both tasks of the proof, on the shared machine with other work running. The proofs together take under a minute.
 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -319,10 +328,19 @@ det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.
 
 det_merge is bounded at 12 cycles. Within them the read pointer passes all 2E slots and comes back to the first with the output queue full, the longest stretch of the merge's state before it repeats (the merge keeps only its read pointer, the read in flight and four queue entries). That this covers every longer run is argued, not proved. PDR did not close in seven minutes, and the bounded check takes over a minute for each cycle past 12. det_handshake holds on every trace (PDR).
 
-Sample slots
-~~~~~~~~~~~~
+Slicer
+~~~~~~
+
+det_windows and det_slots share the wrapper ``formal/det/brd_formal_det_in.sv``. det_windows frames the input stream in the wrapper, as :doc:`det_interface` defines it, and numbers the windows across sectors. For every accepted beat it works out which window opens and which windows close, with their records, and asserts that exactly those opens and closes reach the engines in the next cycle, each in engine g mod E and slot (g div E) mod 2 of its window g. A window closes with the beat that ends its sector (its core beats, no post samples, last, and tlast as the beat had it) or with the last post row of the window after it (W/8 core beats and A post samples, or 8 per beat when the sector ends first). The input stream and the active bank are free, and the releases free under the rule below.
 
 det_slots drives brd_det_in with a free input stream, held until taken, and a free active bank. The engines are replaced by free releases, under one rule: a slot is released only after its window has closed. The wrapper marks a slot closed from the close it receives until its release, and asserts that the slicer neither writes nor closes a window into a closed slot. The backward pass reads a slot only while it is closed, and the forward pass of a closed window reads it too, so no pass of the engine sees a write of another window. Before the close, the slicer writes a slot only for the window that took it, which is argued from the stall rule of :doc:`det_design`, not proved.
+
+Engine output slots
+~~~~~~~~~~~~~~~~~~~
+
+det_engine drives one brd_det_engine (``formal/det/brd_formal_det_engine.sv``) with the slicer and the merge as free inputs. The slicer side keeps the rules that det_windows and det_slots prove: windows open in the engine's two slots in turn, each into a released slot, and close once with a legal record (1 to W/8 core beats, and A post samples unless the window is the last of its sector), and no write reaches a closed slot. The merge side reads the ready slots in turn, each window beat by beat from beat 0 whenever a free input allows, with the done on its last read. The sample data and the parameters are free. The wrapper keeps the record of each window from its open and close, moves it aside when the window's sample slot is released, and asserts that the slot becomes ready with exactly that record. It counts the beats of each ready slot that the merge has not read and asserts that the soft output writes no slot with beats left or still ready.
+
+det_engine is bounded at 64 cycles. Its cover task reaches the second window in each output slot being written, slot 0 at step 55 and slot 1 at step 63, so the bound covers two windows through each slot of the engine with every wait of the merge up to then. That a longer run brings nothing new is argued, not proved. PDR did not close in ten minutes.
 
 Parameter banks
 ~~~~~~~~~~~~~~~
@@ -341,7 +359,11 @@ proof           deliberate test bug                                             
 ==============  ==============================================================  ===============================================
 det_merge       the merge reads one beat past the end of every window           fails, ``a_beat_in_order`` at step 4
 det_handshake   the output queue drops its head whether or not it was taken     fails, ``a_output_held`` at step 5
+det_windows     a sector closed at N_BITS without tlast is recorded as ended    fails, ``a_close_record`` at step 4
+                on tlast
 det_slots       the slicer takes a sample slot without waiting for its release  fails, ``a_no_close_when_closed`` at step 7
+det_engine      the backward pass starts into an output slot that the merge     fails, ``a_output_record`` at step 35
+                has not read
 det_banks       a commit copies into the idle bank while its windows are in     fails, ``a_bank_held`` at step 9
                 flight
 ==============  ==============================================================  ===============================================
@@ -352,8 +374,11 @@ proof           covers reached
 det_merge       a window of one beat with tlast leaves (step 4), a window of W/8 beats without it leaves (step 5), and a beat
                 leaves while its slot already holds the next window (step 4)
 det_handshake   a held beat is taken (step 5), and a beat is held with the queue full (step 7)
+det_windows     a one-beat sector (step 2), an early tlast after two beats (step 3), a sector closed at N_BITS without tlast
+                (step 4) and a window closed by the one after it (step 4)
 det_slots       each engine writes one slot while its other slot is closed (steps 4 and 5), and writes a slot one or two
                 cycles after its release (steps 6 and 7)
+det_engine      each output slot is written for its second window after the merge has read its first (steps 55 and 63)
 det_banks       a commit waits while both banks have windows in flight (step 6), each bank is copied in the cycle after its
                 last window left (steps 6 and 9), and a window opens on the idle bank (step 4)
 ==============  ==========================================================================================================
@@ -372,10 +397,9 @@ det_banks proves that a pending commit copies in the first cycle in which the id
 What is argued only
 ~~~~~~~~~~~~~~~~~~~
 
-* That every input beat accepted by brd_det_top leaves as exactly one output beat is proved only for the merge. The window records that brd_det_in sends (beats, tag, last and tlast, across early tlast, a sector closed at N_BITS without tlast and one-beat sectors) and the engine's copy of them into its output slot are checked in simulation by the brd_det_in and brd_det_out checkers, not proved. No proof shows that a window is never lost.
-* No output slot rewritten before the merge has read all its beats is not proved. The brd_det_engine checker asserts that the soft output never writes a slot that is ready for the merge, and the brd_det_out checker that a slot is freed only with the read of its last beat.
+* That every input beat accepted by brd_det_top leaves as exactly one output beat, with its tuser and tlast, is proved in three pieces that meet at the unit boundaries: det_windows from the input stream to the window records, det_engine from the records to the output slots, and det_merge from the output slots to the output stream. The slicer's rules that det_engine assumes are those det_windows and det_slots prove, except that a window opens only into a released slot. That rule, the release of a slot only after its backward pass (assumed by det_windows and det_slots), and the merge reading the slots of an engine in turn from beat 0 with the done on the last read (assumed by det_engine) are asserted in simulation by the brd_det_engine and brd_det_out checkers, not proved. det_merge and det_engine are bounded. No proof shows that a window is never held forever, so that no beat is lost is argued from the wait rules of :doc:`det_design`.
 * The input stream's hold rule binds the source. det_slots assumes it, and the brd_det_in checker asserts it of the testbench.
-* The latency and commit bounds, the limit of windows in flight, and det_merge beyond 12 cycles, as argued above.
+* The latency and commit bounds, the limit of windows in flight, det_merge beyond 12 cycles and det_engine beyond 64, as argued above.
 * Everything is proved at the formal configuration only.
 
 The proved rules are also assertions of the bound checkers: the brd_det_out checker asserts the window order with tags and tlast and the output hold, the brd_det_engine checker that a sample slot is not written after its window closed or while its backward pass reads it, nor closed again before its release, and the brd_det_regs checker the bank counts, the copy only with no window in flight and the copy of a pending commit into a free idle bank.

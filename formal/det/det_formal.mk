@@ -4,4 +4,5 @@ FORMAL_PROOFS += \
   det_handshake:300 \
   det_slots:300 \
   det_windows:300 \
+  det_engine:900 \
   det_banks:300
