@@ -295,38 +295,38 @@ We first ran the proofs on the whole of brd_det_top with the datapath left out b
 ==============  ==============  ==========================================================  ======================  =========
 proof           unit            what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-det_merge       brd_det_out     every output beat is the next beat of the next window in    bounded, 12 cycles      12 s
+det_merge       brd_det_out     every output beat is the next beat of the next window in    bounded, 12 cycles      37 s
                                 window order, with the window's tag, and tlast is high
                                 exactly on the last beat of a window that ended its
                                 sector on tlast
-det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          7 s
+det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          15 s
                                 tuser until it is taken
-det_windows     brd_det_in      every window opens and closes in the engine and slot of     PDR, unbounded          4 s
+det_windows     brd_det_in      every window opens and closes in the engine and slot of     PDR, unbounded          9 s
                                 its number with the record of a reference framing (tag,
                                 first window, bank, core beats, post samples, last and
                                 tlast), across early tlast, a sector closed at N_BITS
                                 without tlast and one-beat sectors
-det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          2 s
+det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          5 s
                                 between the close of its window and its release by the
                                 backward pass
-det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      89 s
+det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      100 s
                                 of its open and the beats, last and tlast of its close,
                                 and no output slot is written while the merge has beats
                                 of it left to read
-det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   12 s
+det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   20 s
                                 is in flight, each bank's count equals its windows in       unbounded
                                 flight, and a pending commit copies in the first cycle
                                 the idle bank has no window in flight
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are those of ``make formal-<name>`` with both tasks of the proof, on the shared machine with other work running. The proofs together take under a minute.
+The times are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 109 s in all. Each deliberate test bug below fails its proof within 10 s.
 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.sv``. It stands in for the engines' output slots: a free input fills a free slot with a window record (tag, 1 to W/8 beats, last and tlast), the record holds until the merge reads the window's last beat, and the slot is free again from the next cycle. The slots fill in any order, which covers every order in which the engines finish, and the output data is free. A reference in the wrapper keeps, for every slot, the windows it was filled with until their last beat has left (at most two at a time, which it asserts), and walks the windows in order over the stream. Every beat taken from ``m_axis`` must be the next beat of the window the reference expects, with that window's tag, and tlast must be high exactly on the last beat of a window with last and tlast set. A beat with no window to match fails.
 
-det_merge is bounded at 12 cycles. Within them the read pointer passes all 2E slots and comes back to the first with the output queue full, the longest stretch of the merge's state before it repeats (the merge keeps only its read pointer, the read in flight and four queue entries). That this covers every longer run is argued, not proved. PDR did not close in seven minutes, and the bounded check takes over a minute for each cycle past 12. det_handshake holds on every trace (PDR).
+det_merge is bounded at 12 cycles. Within them the read pointer passes all 2E slots and comes back to the first with the output queue full, the longest stretch of the merge's state before it repeats (the merge keeps only its read pointer, the read in flight and four queue entries). That this covers every longer run is argued, not proved. PDR did not close in seven minutes, and the bounded check takes over a minute for each cycle past 12. det_handshake holds on every trace (PDR). brd_det_top takes its ``m_axis`` ports straight from brd_det_out, so both proofs speak of the block's output stream.
 
 Slicer
 ~~~~~~
@@ -390,7 +390,7 @@ The latency from the last input beat of a sector to its last output beat, with `
 
     L = D + A' + 17C + 16
 
-when the merge and the output slot do not hold the backward pass. At the default a full last window has C = 24 and A' = 32, so L = D + 456. ``make det-perf`` measured 465 cycles over 200 back-to-back sectors, which puts D at 9 cycles, and the requirement of 600 cycles leaves D up to 144. At the formal configuration the formula gives 35 cycles for a one-beat sector after reset (D = 2), against 36 cycles for the first output beat reached in the whole-block runs above. D is bounded by the forward pass of the window before in the same engine, which is not proved here.
+when the merge and the output slot do not hold the backward pass. At the default a full last window has C = 24 and A' = 32, so L = D + 456. ``make det-perf`` measured 465 cycles over 200 back-to-back sectors, which puts D at 9 cycles, and the requirement of 600 cycles leaves D up to 144. At the formal configuration the formula gives 35 cycles for a one-beat sector after reset (D = 2), against 36 cycles for the first output beat reached in the whole-block runs above. D is the wait for the forward unit, which may still be busy with the window before in the same engine, and no bound on it is proved here.
 
 det_banks proves that a pending commit copies in the first cycle in which the idle bank has no window in flight. Once the input stops with no sector open, every window in flight leaves within L cycles of its sector's last input beat, so the commit completes within L + 1 cycles of the stop. That step is argued only.
 
@@ -398,7 +398,7 @@ What is argued only
 ~~~~~~~~~~~~~~~~~~~
 
 * That every input beat accepted by brd_det_top leaves as exactly one output beat, with its tuser and tlast, is proved in three pieces that meet at the unit boundaries: det_windows from the input stream to the window records, det_engine from the records to the output slots, and det_merge from the output slots to the output stream. The slicer's rules that det_engine assumes are those det_windows and det_slots prove, except that a window opens only into a released slot. That rule, the release of a slot only after its backward pass (assumed by det_windows and det_slots), and the merge reading the slots of an engine in turn from beat 0 with the done on the last read (assumed by det_engine) are asserted in simulation by the brd_det_engine and brd_det_out checkers, not proved. det_merge and det_engine are bounded. No proof shows that a window is never held forever, so that no beat is lost is argued from the wait rules of :doc:`det_design`.
-* The input stream's hold rule binds the source. det_slots assumes it, and the brd_det_in checker asserts it of the testbench.
+* The input stream's hold rule binds the source. det_windows and det_slots assume it, and the brd_det_in checker asserts it of the testbench.
 * The latency and commit bounds, the limit of windows in flight, det_merge beyond 12 cycles and det_engine beyond 64, as argued above.
 * Everything is proved at the formal configuration only.
 
