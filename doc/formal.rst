@@ -295,38 +295,37 @@ We first ran the proofs on the whole of brd_det_top with the datapath left out b
 ==============  ==============  ==========================================================  ======================  =========
 proof           unit            what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-det_merge       brd_det_out     every output beat is the next beat of the next window in    bounded, 12 cycles      37 s
-                                window order, with the window's tag, and tlast is high
+det_merge       brd_det_out     the windows are read in window order, beat by beat and      k-induction, 2 steps,   8 s
+                                only once ready, and every output beat leaves in the        unbounded
+                                order of its read with the window's tag, and tlast high
                                 exactly on the last beat of a window that ended its
                                 sector on tlast
-det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          15 s
+det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          21 s
                                 tuser until it is taken
 det_windows     brd_det_in      every window opens and closes in the engine and slot of     PDR, unbounded          9 s
                                 its number with the record of a reference framing (tag,
                                 first window, bank, core beats, post samples, last and
                                 tlast), across early tlast, a sector closed at N_BITS
                                 without tlast and one-beat sectors
-det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          5 s
+det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          8 s
                                 between the close of its window and its release by the
                                 backward pass
-det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      100 s
+det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      83 s
                                 of its open and the beats, last and tlast of its close,
                                 and no output slot is written while the merge has beats
                                 of it left to read
-det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   20 s
+det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   21 s
                                 is in flight, each bank's count equals its windows in       unbounded
                                 flight, and a pending commit copies in the first cycle
                                 the idle bank has no window in flight
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 109 s in all. Each deliberate test bug below fails its proof within 10 s.
+The times are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 94 s in all. Each deliberate test bug below fails its proof within 15 s, and the six took 38 s one after the other.
 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.sv``. It stands in for the engines' output slots: a free input fills a free slot with a window record (tag, 1 to W/8 beats, last and tlast), the record holds until the merge reads the window's last beat, and the slot is free again from the next cycle. The slots fill in any order, which covers every order in which the engines finish, and the output data is free. A reference in the wrapper keeps, for every slot, the windows it was filled with until their last beat has left (at most two at a time, which it asserts), and walks the windows in order over the stream. Every beat taken from ``m_axis`` must be the next beat of the window the reference expects, with that window's tag, and tlast must be high exactly on the last beat of a window with last and tlast set. A beat with no window to match fails.
-
-det_merge is bounded at 12 cycles. Within them the read pointer passes all 2E slots and comes back to the first with the output queue full, the longest stretch of the merge's state before it repeats (the merge keeps only its read pointer, the read in flight and four queue entries). That this covers every longer run is argued, not proved. PDR did not close in seven minutes, and the bounded check takes over a minute for each cycle past 12. det_handshake holds on every trace (PDR). brd_det_top takes its ``m_axis`` ports straight from brd_det_out, so both proofs speak of the block's output stream.
+det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.sv``. It stands in for the engines' output slots: a free input fills a free slot with a window record (tag, 1 to W/8 beats, last and tlast), the record holds until the merge reads the window's last beat, and the slot is free again from the next cycle. The slots fill in any order, which covers every order in which the engines finish, and the output data is free. A reference pointer in the wrapper walks the windows in order, window g in engine g mod E and slot (g div E) mod 2, each from beat 0 to its last, and det_merge asserts that every read of the merge is the reference's next read, of a ready slot, with the done on the window's last beat. For each read it notes the tag and tlast that the beat must carry (tlast only on the last beat of a window with last and tlast set). A free input picks one beat as it enters the output queue, and the wrapper counts the beats ahead of it. When the count reaches zero, the beat taken from ``m_axis`` must carry the noted tag and tlast. Since any beat can be picked, every beat leaves in the order of its read, and none is dropped or repeated in the queue. The proof closes by k-induction at two steps with three lemmas: the merge's read pointer is the reference's, the read in flight carries what was read, and the picked beat waits in its queue entry. A first version that compared the stream against windows kept per slot was only feasible bounded at 12 cycles, and PDR did not close on it in seven minutes. det_handshake holds on every trace (PDR). brd_det_top takes its ``m_axis`` ports straight from brd_det_out, so both proofs speak of the block's output stream.
 
 Slicer
 ~~~~~~
@@ -357,7 +356,7 @@ Each proof has one deliberate test bug in ``formal/planted.tsv``, applied to a c
 ==============  ==============================================================  ===============================================
 proof           deliberate test bug                                             verdict on the copy
 ==============  ==============================================================  ===============================================
-det_merge       the merge reads one beat past the end of every window           fails, ``a_beat_in_order`` at step 4
+det_merge       the merge reads one beat past the end of every window           fails, ``a_read_in_order`` at step 2
 det_handshake   the output queue drops its head whether or not it was taken     fails, ``a_output_held`` at step 5
 det_windows     a sector closed at N_BITS without tlast is recorded as ended    fails, ``a_close_record`` at step 4
                 on tlast
@@ -371,8 +370,8 @@ det_banks       a commit copies into the idle bank while its windows are in     
 ==============  ==========================================================================================================
 proof           covers reached
 ==============  ==========================================================================================================
-det_merge       a window of one beat with tlast leaves (step 4), a window of W/8 beats without it leaves (step 5), and a beat
-                leaves while its slot already holds the next window (step 4)
+det_merge       a window of W/8 beats without tlast is read to its end (step 3), the beat of a one-beat window with tlast
+                leaves (step 4), and a picked beat leaves after waiting behind three others (step 7)
 det_handshake   a held beat is taken (step 5), and a beat is held with the queue full (step 7)
 det_windows     a one-beat sector (step 2), an early tlast after two beats (step 3), a sector closed at N_BITS without tlast
                 (step 4) and a window closed by the one after it (step 4)
@@ -397,9 +396,9 @@ det_banks proves that a pending commit copies in the first cycle in which the id
 What is argued only
 ~~~~~~~~~~~~~~~~~~~
 
-* That every input beat accepted by brd_det_top leaves as exactly one output beat, with its tuser and tlast, is proved in three pieces that meet at the unit boundaries: det_windows from the input stream to the window records, det_engine from the records to the output slots, and det_merge from the output slots to the output stream. The slicer's rules that det_engine assumes are those det_windows and det_slots prove, except that a window opens only into a released slot. That rule, the release of a slot only after its backward pass (assumed by det_windows and det_slots), and the merge reading the slots of an engine in turn from beat 0 with the done on the last read (assumed by det_engine) are asserted in simulation by the brd_det_engine and brd_det_out checkers, not proved. det_merge and det_engine are bounded. No proof shows that a window is never held forever, so that no beat is lost is argued from the wait rules of :doc:`det_design`.
+* That every input beat accepted by brd_det_top leaves as exactly one output beat, with its tuser and tlast, is proved in three pieces that meet at the unit boundaries: det_windows from the input stream to the window records, det_engine from the records to the output slots, and det_merge from the output slots to the output stream. The slicer's rules that det_engine assumes are those det_windows and det_slots prove, except that a window opens only into a released slot. That rule, the release of a slot only after its backward pass (assumed by det_windows and det_slots), and the merge reading the slots of an engine in turn from beat 0 with the done on the last read (assumed by det_engine) are asserted in simulation by the brd_det_engine and brd_det_out checkers, not proved. det_engine is bounded. No proof shows that a window is never held forever, so that no beat is lost is argued from the wait rules of :doc:`det_design`.
 * The input stream's hold rule binds the source. det_windows and det_slots assume it, and the brd_det_in checker asserts it of the testbench.
-* The latency and commit bounds, the limit of windows in flight, det_merge beyond 12 cycles and det_engine beyond 64, as argued above.
+* The latency and commit bounds, the limit of windows in flight and det_engine beyond 64 cycles, as argued above.
 * Everything is proved at the formal configuration only.
 
 The proved rules are also assertions of the bound checkers: the brd_det_out checker asserts the window order with tags and tlast and the output hold, the brd_det_engine checker that a sample slot is not written after its window closed or while its backward pass reads it, nor closed again before its release, and the brd_det_regs checker the bank counts, the copy only with no window in flight and the copy of a pending commit into a free idle bank.

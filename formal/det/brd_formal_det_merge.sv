@@ -8,7 +8,8 @@ module brd_formal_det_merge
     input logic            [E-1:0][           1:0] slot_fill,
     input brd_det_window_t [E-1:0][           1:0] slot_window,
     input logic            [E-1:0][    PAIR_W-1:0] engine_out_rd_data,
-    input logic                                     m_axis_tready
+    input logic                                     m_axis_tready,
+    input logic                                     watch_pick
 );
 
   localparam int CORE_BEATS = W / SAMPLES_PER_BEAT;
@@ -96,99 +97,119 @@ module brd_formal_det_merge
   end
 
 `ifndef BRD_FORMAL_DET_HANDSHAKE
-  // Reference merge. Every slot keeps the windows it was filled with until
-  // their last beat has left, at most two at a time, and a pointer walks the
-  // windows in order over the stream.
+  // Reference read order: window after window, each from beat 0 to its
+  // last, in engine g mod E and slot (g div E) mod 2
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    logic [BEATS_W-1:0] beats;
     logic tlast;
+    logic window_end;
   } expected_t;
 
-  expected_t [E-1:0][1:0][1:0] kept_q;
-  logic [E-1:0][1:0][1:0] kept_valid_q;
-  logic [ENGINE_W-1:0] next_engine_q;
-  logic next_slot_q;
-  logic [BEATS_W-1:0] next_beat_q;
-  expected_t expected;
-  logic expected_valid;
-  logic expected_end;
+  logic [ENGINE_W-1:0] ref_engine_q;
+  logic ref_slot_q;
+  logic [BEATS_W-1:0] ref_beat_q;
+  brd_det_window_t ref_window;
+  logic ref_last;
+  logic read;
+  expected_t read_expected;
+  expected_t flight_expected_q;
 
-  assign expected = kept_q[next_engine_q][next_slot_q][0];
-  assign expected_valid = kept_valid_q[next_engine_q][next_slot_q][0];
-  assign expected_end = next_beat_q + 1'b1 == expected.beats;
-
-  for (genvar engine = 0; engine < E; engine++) begin : gen_kept
-    for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
-      logic leave;
-      expected_t filled;
-
-      assign leave = pop && expected_end && next_engine_q == ENGINE_W'(engine) &&
-          next_slot_q == 1'(slot);
-      assign filled = '{
-              tag: slot_window[engine][slot].tag,
-              beats: slot_window[engine][slot].beats,
-              tlast: slot_window[engine][slot].last && slot_window[engine][slot].tlast
-          };
-
-      expected_t [1:0] kept_next;
-      logic [1:0] valid_next;
-
-      always_comb begin
-        kept_next  = kept_q[engine][slot];
-        valid_next = kept_valid_q[engine][slot];
-        if (leave) begin
-          kept_next[0]  = kept_next[1];
-          valid_next[0] = valid_next[1];
-          valid_next[1] = 1'b0;
-        end
-        if (slot_fill[engine][slot]) begin
-          kept_next[valid_next[0]]  = filled;
-          valid_next[valid_next[0]] = 1'b1;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        kept_q[engine][slot] <= kept_next;
-        kept_valid_q[engine][slot] <= rst_n ? valid_next : '0;
-      end
-
-      always_comb begin
-        if (rst_n) begin
-          a_kept_fits :
-          assert (!slot_fill[engine][slot] || !kept_valid_q[engine][slot][1] || leave);
-        end
-      end
-    end
-  end
+  assign ref_window = engine_out_window[ref_engine_q][ref_slot_q];
+  assign ref_last = ref_beat_q + 1'b1 == ref_window.beats;
+  assign read = |out_engine_rd_en;
+  assign read_expected = '{
+          tag: ref_window.tag,
+          tlast: ref_last && ref_window.last && ref_window.tlast,
+          window_end: ref_last
+      };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_engine_q <= '0;
-      next_slot_q   <= 1'b0;
-      next_beat_q   <= '0;
-    end else if (pop) begin
-      next_beat_q <= expected_end ? '0 : next_beat_q + 1'b1;
-      if (expected_end) begin
-        next_engine_q <= (next_engine_q == ENGINE_W'(E - 1)) ? '0 : next_engine_q + 1'b1;
-        next_slot_q   <= next_slot_q ^ (next_engine_q == ENGINE_W'(E - 1));
+      ref_engine_q <= '0;
+      ref_slot_q   <= 1'b0;
+      ref_beat_q   <= '0;
+    end else if (read) begin
+      ref_beat_q <= ref_last ? '0 : ref_beat_q + 1'b1;
+      if (ref_last) begin
+        ref_engine_q <= (ref_engine_q == ENGINE_W'(E - 1)) ? '0 : ref_engine_q + 1'b1;
+        ref_slot_q   <= ref_slot_q ^ (ref_engine_q == ENGINE_W'(E - 1));
+      end
+    end
+    if (read) begin
+      flight_expected_q <= read_expected;
+    end
+  end
+
+  // Watched beat, picked by a free input as it enters the queue, and the
+  // number of beats queued ahead of it
+  logic watch_taken_q;
+  logic watch_pending_q;
+  expected_t watch_expected_q;
+  logic [2:0] watch_ahead_q;
+  logic watch_pop;
+
+  assign watch_pop = pop && watch_pending_q && watch_ahead_q == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_taken_q   <= 1'b0;
+      watch_pending_q <= 1'b0;
+    end else begin
+      if (u_out.flight_valid && watch_pick && !watch_taken_q) begin
+        watch_taken_q    <= 1'b1;
+        watch_pending_q  <= 1'b1;
+        watch_expected_q <= flight_expected_q;
+        watch_ahead_q    <= u_out.push_index;
+      end else if (watch_pending_q && pop) begin
+        if (watch_ahead_q == '0) begin
+          watch_pending_q <= 1'b0;
+        end else begin
+          watch_ahead_q <= watch_ahead_q - 1'b1;
+        end
       end
     end
   end
 
-  // Every beat on the stream is the next beat of the next window, with its
-  // tag, and tlast only on the last beat of a window that ended its sector
-  // on tlast
+  logic [2:0] queue_index;
+  logic [TAG_W-1:0] watch_queue_tag;
+  logic watch_queue_tlast;
+  logic watch_queue_end;
+
+  assign queue_index = (watch_ahead_q < 3'd4) ? watch_ahead_q : 3'd0;
+  assign watch_queue_tag = u_out.queue_info[queue_index[1:0]].tag;
+  assign watch_queue_tlast = u_out.queue_info[queue_index[1:0]].tlast;
+  assign watch_queue_end = u_out.queue_info[queue_index[1:0]].window_end;
+
   always_comb begin
     if (rst_n) begin
+      // Reads in window order, only of ready windows, done with the last
+      a_read_in_order :
+      assert (!read || (out_engine_rd_en == E'(1) << ref_engine_q &&
+                        out_engine_rd_slot == ref_slot_q && out_engine_rd_beat == ref_beat_q &&
+                        engine_out_ready[ref_engine_q][ref_slot_q] &&
+                        out_engine_rd_done == (ref_last ? E'(1) << ref_engine_q : '0)));
+      // The watched beat leaves with the tag and tlast of its read
       a_beat_in_order :
-      assert (!pop || (expected_valid && m_axis_tuser == expected.tag &&
-                       m_axis_tlast == (expected_end && expected.tlast)));
-      c_window_of_one_beat : cover (pop && expected_end && expected.beats == 1 && expected.tlast);
+      assert (!watch_pop || (m_axis_tuser == watch_expected_q.tag &&
+                             m_axis_tlast == watch_expected_q.tlast));
+      // Lemmas: the merge's pointer is the reference's, the read in flight
+      // carries what was read, and the watched beat waits at its place
+      a_pointer :
+      assert (u_out.read_engine == ref_engine_q && u_out.read_slot == ref_slot_q &&
+              u_out.read_beat == ref_beat_q);
+      a_flight :
+      assert (!u_out.flight_valid || (u_out.flight_info.tag == flight_expected_q.tag &&
+                                      u_out.flight_info.tlast == flight_expected_q.tlast &&
+                                      u_out.flight_info.window_end == flight_expected_q.window_end));
+      a_counts : assert (int'(u_out.reserved) == int'(u_out.fill) + int'(u_out.flight_valid) && u_out.reserved <= 3'd4);
+      a_watch_place :
+      assert (!watch_pending_q || (watch_ahead_q < u_out.fill && watch_queue_tag == watch_expected_q.tag &&
+                                   watch_queue_tlast == watch_expected_q.tlast &&
+                                   watch_queue_end == watch_expected_q.window_end));
+      c_window_of_one_beat : cover (watch_pop && watch_expected_q.tlast);
       c_window_of_full_beats :
-      cover (pop && expected_end && expected.beats == BEATS_W'(CORE_BEATS) && !expected.tlast);
-      c_held_window_refilled :
-      cover (pop && kept_valid_q[next_engine_q][next_slot_q][1]);
+      cover (read && ref_last && ref_window.beats == BEATS_W'(CORE_BEATS) && !ref_window.tlast);
+      c_watched_behind_three : cover (watch_pop && watch_taken_q && u_out.fill == 3'd4);
     end
   end
 `else

@@ -3,13 +3,13 @@ check
 cover
 
 [options]
-check: mode bmc
-check: depth 12
+check: mode prove
+check: depth 8
 cover: mode cover
 cover: depth 20
 
 [engines]
-check: abc bmc3
+check: smtbmc yices
 cover: smtbmc yices
 
 [script]
