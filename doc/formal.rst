@@ -325,7 +325,7 @@ The times are those of ``make formal-<name>`` with both tasks of the proof, the 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.sv``. It stands in for the engines' output slots: a free input fills a free slot with a window record (tag, 1 to W/8 beats, last and tlast), the record holds until the merge reads the window's last beat, and the slot is free again from the next cycle. The slots fill in any order, which covers every order in which the engines finish, and the output data is free. A reference pointer in the wrapper walks the windows in order, window g in engine g mod E and slot (g div E) mod 2, each from beat 0 to its last, and det_merge asserts that every read of the merge is the reference's next read, of a ready slot, with the done on the window's last beat. For each read it notes the tag and tlast that the beat must carry (tlast only on the last beat of a window with last and tlast set). A free input picks one beat as it enters the output queue, and the wrapper counts the beats ahead of it. When the count reaches zero, the beat taken from ``m_axis`` must carry the noted tag and tlast. Since any beat can be picked, every beat leaves in the order of its read, and none is dropped or repeated in the queue. The proof closes by k-induction at two steps with three lemmas: the merge's read pointer is the reference's, the read in flight carries what was read, and the picked beat waits in its queue entry. A first version that compared the stream against windows kept per slot was only feasible bounded at 12 cycles, and PDR did not close on it in seven minutes. det_handshake holds on every trace (PDR). brd_det_top takes its ``m_axis`` ports straight from brd_det_out, so both proofs speak of the block's output stream.
+det_merge and det_handshake share the wrapper ``formal/det/brd_formal_det_merge.sv``. It stands in for the engines' output slots: a free input fills a free slot with a window record (tag, 1 to W/8 beats, last and tlast), the record holds until the merge reads the window's last beat, and the slot is free again from the next cycle. The slots fill in any order, which covers every order in which the engines finish, and the output data is free. A reference pointer in the wrapper walks the windows in order, window g in engine g mod E and slot (g div E) mod 2, each from beat 0 to its last, and det_merge asserts that every read of the merge is the reference's next read, of a ready slot, with the done on the window's last beat. For each read it notes the tag and tlast that the beat must carry (tlast only on the last beat of a window with last and tlast set). A free input picks one beat as it enters the output queue, and the wrapper counts the beats ahead of it. When the count reaches zero, the beat taken from ``m_axis`` must carry the noted tag and tlast. Since any beat can be picked, every beat leaves in the order of its read, and none is dropped or repeated in the queue. The proof closes by k-induction at two steps with four lemmas: the merge's read pointer is the reference's, the read in flight carries what was read, the queue count and the reserved count agree with the read in flight, and the picked beat waits in its queue entry. A first version that compared the stream against windows kept per slot was only feasible bounded at 12 cycles, and PDR did not close on it in seven minutes. det_handshake holds on every trace (PDR). brd_det_top takes its ``m_axis`` ports straight from brd_det_out, so both proofs speak of the block's output stream.
 
 Slicer
 ~~~~~~
