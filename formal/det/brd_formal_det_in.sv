@@ -102,6 +102,8 @@ module brd_formal_det_in
   localparam int SECTOR_BEATS = N_BITS / SAMPLES_PER_BEAT;
   localparam int NUM_WINDOWS = (N_BITS + W - 1) / W;
   localparam int POST_ROWS = post_rows(A);
+  localparam int PRE_ROWS = pre_samples(A) / SAMPLES_PER_BEAT;
+  localparam int PRE_START = CORE_BEATS - PRE_ROWS;
   localparam int ENGINE_W = (E > 1) ? $clog2(E) : 1;
 
   typedef logic [7:0] count_t;
@@ -122,6 +124,8 @@ module brd_formal_det_in
   logic [ENGINE_W:0] core_window;
   logic [ENGINE_W:0] post_window;
   logic post_closes;
+  logic post_writes;
+  logic pre_writes;
 
   assign accept = s_axis_tvalid && s_axis_tready;
   assign beat_end = s_axis_tlast || sector_beat_q == count_t'(SECTOR_BEATS - 1);
@@ -130,8 +134,9 @@ module brd_formal_det_in
   assign beat_bank = sector_open_q ? sector_bank_q : regs_in_active_bank;
   assign core_window = beat_opens ? window_q : window_q - 1'b1;
   assign post_window = core_window - 1'b1;
-  assign post_closes = index_q != '0 && offset_q < count_t'(POST_ROWS) &&
-      (offset_q == count_t'(POST_ROWS - 1) || beat_end);
+  assign post_writes = index_q != '0 && offset_q < count_t'(POST_ROWS);
+  assign post_closes = post_writes && (offset_q == count_t'(POST_ROWS - 1) || beat_end);
+  assign pre_writes = index_q != count_t'(NUM_WINDOWS - 1) && offset_q >= count_t'(PRE_START);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,7 +171,11 @@ module brd_formal_det_in
     return 1'((window / E) % 2);
   endfunction
 
-  // Opens and closes the engines should see in the next cycle
+  // Writes, opens and closes the engines should see in the next cycle
+  logic [E-1:0] write_q;
+  logic [E-1:0] write_slot_q;
+  logic [E-1:0][ROW_W-1:0] write_row_q;
+  logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0] write_data_q;
   logic [E-1:0] open_q;
   logic [E-1:0] open_slot_q;
   brd_det_open_t open_info_q;
@@ -175,9 +184,24 @@ module brd_formal_det_in
   brd_det_close_t [E-1:0] close_info_q;
 
   always_ff @(posedge clk) begin
+    write_q <= '0;
     open_q  <= '0;
     close_q <= '0;
     if (rst_n && accept) begin
+      write_data_q <= s_axis_tdata;
+      write_q[engine_of(core_window)] <= 1'b1;
+      write_slot_q[engine_of(core_window)] <= slot_of(core_window);
+      write_row_q[engine_of(core_window)] <= ROW_W'(PRE_ROWS + offset_q);
+      if (post_writes) begin
+        write_q[engine_of(post_window)] <= 1'b1;
+        write_slot_q[engine_of(post_window)] <= slot_of(post_window);
+        write_row_q[engine_of(post_window)] <= ROW_W'(PRE_ROWS + CORE_BEATS + offset_q);
+      end
+      if (pre_writes) begin
+        write_q[engine_of(window_q + beat_opens)] <= 1'b1;
+        write_slot_q[engine_of(window_q + beat_opens)] <= slot_of(window_q + beat_opens);
+        write_row_q[engine_of(window_q + beat_opens)] <= ROW_W'(offset_q - PRE_START);
+      end
       if (beat_opens) begin
         open_q[engine_of(window_q)] <= 1'b1;
         open_slot_q[engine_of(window_q)] <= slot_of(window_q);
@@ -214,6 +238,11 @@ module brd_formal_det_in
   for (genvar engine = 0; engine < E; engine++) begin : gen_record
     always_comb begin
       if (rst_n) begin
+        a_write : assert (in_engine_wr_en[engine] == write_q[engine]);
+        a_write_place :
+        assert (!write_q[engine] || (in_engine_wr_slot[engine] == write_slot_q[engine] &&
+                                     in_engine_wr_row[engine] == write_row_q[engine] &&
+                                     in_engine_wr_data == write_data_q));
         a_open : assert (in_engine_open[engine] == open_q[engine]);
         a_open_record :
         assert (!open_q[engine] ||
