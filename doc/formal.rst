@@ -334,7 +334,7 @@ Slicer
 
 det_windows and det_slots share the wrapper ``formal/det/brd_formal_det_in.sv``. det_windows frames the input stream in the wrapper, as :doc:`det_interface` defines it, and numbers the windows across sectors. For every accepted beat it works out which rows of which windows the beat fills (the core of its own window, the post rows of the window before, the pre rows of the window after), which window opens and which windows close, with their records, and asserts that exactly those writes, opens and closes reach the engines in the next cycle, each in engine g mod E and slot (g div E) mod 2 of its window g. A window closes with the beat that ends its sector (its core beats, no post samples, last, and tlast as the beat had it) or with the last post row of the window after it (W/8 core beats and A post samples, or 8 per beat when the sector ends first). The input stream and the active bank are free, and the releases free under the rule below.
 
-det_slots drives brd_det_in with a free input stream, held until taken, and a free active bank. The engines are replaced by free releases, under one rule: a slot is released only after its window has closed. The wrapper marks a slot closed from the close it receives until its release, and asserts that the slicer neither writes nor closes a window into a closed slot. The backward pass reads a slot only while it is closed, and the forward pass of a closed window reads it too, so no pass of the engine sees a write of another window. Before the close, the slot holds only writes of its own window. det_windows shows that every write lands in a slot of the window it belongs to, and windows that share a slot are 2E apart. Window g closes no later than the first beat of window g + 1, before the first pre row of window g + 2E, and that row then waits for the release by det_slots. This last step is argued from the two proofs.
+det_slots drives brd_det_in with a free input stream, held until taken, and a free active bank. The engines are replaced by free releases, under one rule: a slot is released only after its window has closed. The wrapper marks a slot closed from the close it receives until its release, and asserts that the slicer neither writes nor closes a window into a closed slot. The backward pass reads a slot only while it is closed, and the forward pass of a closed window reads it too, so no pass of the engine sees a write of another window. Before the close, the slot holds only writes of its own window. det_windows shows that every write lands in a slot of the window it belongs to, and windows that share a slot are 2E apart. Window g closes with the post rows of window g + 1 at the latest, before the first pre row of window g + 2E, and that row then waits for the release by det_slots. This last step is argued from the two proofs.
 
 Engine output slots
 ~~~~~~~~~~~~~~~~~~~
