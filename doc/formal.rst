@@ -295,34 +295,34 @@ We first ran the proofs on the whole of brd_det_top with the datapath left out b
 ==============  ==============  ==========================================================  ======================  =========
 proof           unit            what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-det_merge       brd_det_out     the windows are read in window order, beat by beat and      k-induction, 2 steps,   8 s
+det_merge       brd_det_out     the windows are read in window order, beat by beat and      k-induction, 2 steps,   9 s
                                 only once ready, and every output beat leaves in the        unbounded
                                 order of its read with the window's tag, and tlast high
                                 exactly on the last beat of a window that ended its
                                 sector on tlast
-det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          21 s
+det_handshake   brd_det_out     an offered output beat is held with its data, tlast and     PDR, unbounded          14 s
                                 tuser until it is taken
-det_windows     brd_det_in      every beat is written into the rows of the windows it       PDR, unbounded          9 s
+det_windows     brd_det_in      every beat is written into the rows of the windows it       PDR, unbounded          15 s
                                 belongs to, and every window opens and closes, in the
                                 engine and slot of its number, with the record of a
                                 reference framing (tag, first window, bank, core beats,
                                 post samples, last and tlast), across early tlast, a
                                 sector closed at N_BITS without tlast and one-beat
                                 sectors
-det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          8 s
+det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          6 s
                                 between the close of its window and its release by the
                                 backward pass
-det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      83 s
+det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      71 s
                                 of its open and the beats, last and tlast of its close,
                                 and no output slot is written while the merge has beats
                                 of it left to read
-det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   21 s
+det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   14 s
                                 is in flight, each bank's count equals its windows in       unbounded
                                 flight, and a pending commit copies in the first cycle
                                 the idle bank has no window in flight
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 94 s in all. Each deliberate test bug below fails its proof within 15 s, and the six took 38 s one after the other.
+The times are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 79 s in all. Each deliberate test bug below fails its proof within 10 s, and the six took 36 s one after the other.
 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
