@@ -27,23 +27,23 @@ The minimum input delay stands for the shortest path from a flop of the neighbou
 Results at the shipped size
 ---------------------------
 
-``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The table holds the runs before and after the repairs of the next section, the run with the counters one cycle behind the output port, the first attempt with the counters split into halves, and the RTL as it ships, which meets 480 MHz.
+``make synth`` writes the netlist and its log to ``build/syn``, and ``make synth-report`` prints the figures below from them. The slack is the worst setup slack at the slow corner with ideal clocks and wires estimated by fan-out, before any buffering or sizing. Synthesis also estimates the slack after a layout's repair, which is given beside it. The table holds the runs before and after the repairs of the next section, the run with the counters one cycle behind the output port, the two attempts with the counters split into halves, the first run with a write stage of its own for each channel buffer, and the RTL as it ships, which meets 480 MHz.
 
-===============================================  ==============  ===============  ==============  ==============  ==============  =====================
-figure                                           first run       second run       late counters   counter halves  shipped RTL     make target
-===============================================  ==============  ===============  ==============  ==============  ==============  =====================
-worst setup slack, before repair                 -206.5 ps       -257.3 ps        -102.0 ps       -56.3 ps        +32.0 ps        ``make synth``
-total negative slack, before repair              -1,065.6 ps     -24,108.2 ps     -1,626.9 ps     -510.1 ps       0               ``make synth``
-worst setup slack, estimate after layout repair  +4 ps           -133 ps          +9 ps           +4 ps           +11 ps          ``make synth``
-cells                                            1,083,777       1,079,075        1,076,812       1,076,790       1,076,588       ``make synth``
-registers                                        178,824         180,733          180,735         180,738         180,738         ``make synth``
-area                                             806,881 um2     807,494 um2      807,488 um2     807,524 um2     807,516 um2     ``make synth``
-area of the macros                               661,919 um2     661,919 um2      661,919 um2     661,919 um2     661,919 um2     ``make synth-report``
-fakeram7_256x256                                 208             208              208             208             208             ``make synth-report``
-fakeram7_64x256                                  59              59               59              59              59              ``make synth-report``
-CPU time                                         274 s           255 s            270 s           421 s           427 s           ``make synth``
-peak memory                                      4.4 GB          4.8 GB           4.8 GB          4.2 GB          4.2 GB          ``make synth``
-===============================================  ==============  ===============  ==============  ==============  ==============  =====================
+===============================================  ==============  ===============  ==============  ==============  ==============  ==============  ==============  =====================
+figure                                           first run       second run       late counters   counter halves  split counters  buffer writes   shipped RTL     make target
+===============================================  ==============  ===============  ==============  ==============  ==============  ==============  ==============  =====================
+worst setup slack, before repair                 -206.5 ps       -257.3 ps        -102.0 ps       -56.3 ps        +32.0 ps        -77.8 ps        +240.2 ps       ``make synth``
+total negative slack, before repair              -1,065.6 ps     -24,108.2 ps     -1,626.9 ps     -510.1 ps       0               -318.9 ps       0               ``make synth``
+worst setup slack, estimate after layout repair  +4 ps           -133 ps          +9 ps           +4 ps           +11 ps          +1 ps           +10 ps          ``make synth``
+cells                                            1,083,777       1,079,075        1,076,812       1,076,790       1,076,588       1,077,410       1,078,413       ``make synth``
+registers                                        178,824         180,733          180,735         180,738         180,738         181,140         181,140         ``make synth``
+area                                             806,881 um2     807,494 um2      807,488 um2     807,524 um2     807,516 um2     807,644 um2     807,770 um2     ``make synth``
+area of the macros                               661,919 um2     661,919 um2      661,919 um2     661,919 um2     661,919 um2     661,919 um2     661,919 um2     ``make synth-report``
+fakeram7_256x256                                 208             208              208             208             208             208             208             ``make synth-report``
+fakeram7_64x256                                  59              59               59              59              59              59              59              ``make synth-report``
+CPU time                                         274 s           255 s            270 s           421 s           427 s           417 s           388 s           ``make synth``
+peak memory                                      4.4 GB          4.8 GB           4.8 GB          4.2 GB          4.2 GB          4.1 GB          4.1 GB          ``make synth``
+===============================================  ==============  ===============  ==============  ==============  ==============  ==============  ==============  =====================
 
 The first run took six minutes of wall time and the second 81 s. The two runs on the split counters took about 10 and 9 minutes with four threads, under a heavy load from other jobs. All ran on a shared 8-core machine. The macros, and the registers that are left, sit in these units:
 
@@ -66,11 +66,11 @@ brd_vnu    44,328       44,328       44,328
 brd_out    34,623       34,656       34,661
 brd_mem    22,079       22,079       22,079
 brd_term   17,850       19,726       19,726
-brd_in     412          412          412
+brd_in     412          412          814
 brd_sched  186          186          186
 =========  ===========  ===========  ===========
 
-Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes. The 1,909 registers that the second run adds are the row and buffer selects of the load-array read with its forwarding stage in brd_term (1,876) and the APB response in brd_out (33). The counter halves add three, one carry flag for each counter.
+Each bank of the extrinsic buffer is one array of all P lanes at one address, EXT_DEPTH words of P x 132 bits, so the 190,000 bits of T that would otherwise be flops are held in 27 macros. Most of the registers of brd_out are the hard-decision staging (32,832 bits), and most of those of brd_cnu and brd_vnu are pipeline stages of the lanes. The 1,909 registers that the second run adds are the row and buffer selects of the load-array read with its forwarding stage in brd_term (1,876) and the APB response in brd_out (33). The counter halves add three, one carry flag for each counter. The write stage of each channel buffer adds 402 registers in brd_in, because each of the three buffers now has its own 202 (valid, word, pair and the two symbols) in place of one shared set of 204.
 
 The APP words lost their stored hard decision and are 128 bits wide. A 285-word sub-bank still needs two fakeram7_256x256, which use 28% of their bits. The channel buffers use 27% of theirs and take 50% of the block's area, so they are the first place to look for area.
 
@@ -89,7 +89,7 @@ With the counters one cycle behind, the run still missed by 102.0 ps. Every one 
 
 The first attempt with the halves missed by 56.3 ps, with a total of -510.1 ps. The five worst endpoints were bits of the high half of the failure counter (``count_high[1]``), on a path from ``apb_paddr`` through the address decode, the read select of all registers, the merged word of a write and its legality check, to the clear, which fans out to the 99 flops of the counters. The read select sits in that path because bytes with PSTRB low keep their value. CTRL reads zero above RETRY_EN, so its merged word there is the strobed write data, and the clear is now decoded from that and the address alone. The legality check of CTRL uses the same term. The clear still takes effect at the end of the access phase.
 
-The second attempt is the RTL as it ships. It meets 480 MHz before repair with 32.0 ps to spare and no negative slack. We made two attempts at the clock after the counters moved one cycle behind the output, and the second met it. The five worst endpoints of that run all lie in brd_mem, on the channel-buffer read address of a command from brd_sched, through the lookup of the address tables and the add of the group in ``brd_mem_addr``:
+The second attempt met 480 MHz before repair with 32.0 ps to spare and no negative slack. We made two attempts at the clock after the counters moved one cycle behind the output, and the second met it. The five worst endpoints of that run all lie in brd_mem, on the channel-buffer read address of a command from brd_sched, through the lookup of the address tables and the add of the group in ``brd_mem_addr``:
 
 ==============================  ===========================  ==========  =====================
 endpoint                        startpoint                   slack       make target
@@ -101,7 +101,17 @@ endpoint                        startpoint                   slack       make ta
 ``u_mem.mem_in_rd_addr[107]``   ``u_sched.sched_cmd[26]``    +34.2 ps    ``make synth-report``
 ==============================  ===========================  ==========  =====================
 
-The run has the cells, registers and macros of the last column of the table above. Synthesis names a path from ``retire_ctx_q`` of brd_vnu to ``retire_app_addr_r1`` of brd_mem as the worst after its estimate of a layout's repair, with 11 ps to spare. Both margins are thin, and the shipped size has not been laid out, so the full-size layout may still need work on these two paths.
+Each channel buffer then got its own write stage in brd_in, so that the write data of the layout no longer fan out to the macros of all three buffers (see the layout below). The first run of that RTL missed 480 MHz by 77.8 ps (-318.9 ps in all) on a path that does not pass through brd_in. It ran from ``mem_vnu_cmd`` of brd_mem, which drives about 40 loads, into ``group_factor_q`` of both ``brd_vnu_coef`` instances, where the step of the (layer, column) table fed the power table in series. The same path had +169.4 ps in the run before, with stronger cells on the command register and its inverter, so the miss came from the sizing of a path that had little to spare. ``brd_vnu_coef`` now reads the group factor as a row of 16 powers per (layer, column), selected by the residue of the group, so that the two lookups run side by side and only the residue select follows them. The function is unchanged. The RTL as it ships meets 480 MHz before repair with 240.2 ps to spare, and its worst endpoints are a flag of the register counters and the channel-buffer read addresses:
+
+==================================  ==========  =====================
+endpoint                            slack       make target
+==================================  ==========  =====================
+``u_out.u_regs.count_low_full[0]``  +240.2 ps   ``make synth-report``
+``u_mem.mem_in_rd_addr[19]``        +257.5 ps   ``make synth-report``
+``u_mem.mem_in_rd_addr[99]``        +261.6 ps   ``make synth-report``
+==================================  ==========  =====================
+
+Synthesis names the path from ``retire_ctx_q`` of brd_vnu to ``retire_app_addr_r1`` of brd_mem as the worst after its estimate of a layout's repair, with 10 ps to spare, and the shipped size has not been laid out, so that margin is an estimate only. The netlist check of ``make synth-report`` (``scripts/write_copies.py``) finds the 202 write registers of each buffer by name and traces every input pin of the 144 channel-buffer macros back to the registers of its own buffer.
 
 Layout at Z = 32, P = 8
 -----------------------
