@@ -127,11 +127,15 @@ timeout $(TEST_TIMEOUT) $(1)/obj/$(2) +verilator+seed+$(3) \
   +verilator+coverage+file+$(basename $(5)).dat $(4) > $(5) 2>&1
 endef
 
-# Synthesis of the default build at the slow corner
+# Synthesis of the default build at the slow corner. SYNTH_PARAMETERS
+# (name=value words) overrides parameters of the top, here and in the
+# reference of the equivalence check.
 # $(1) top, $(2) file lists, $(3) constraints, $(4) output folder
+SYNTH_PARAMETERS ?=
+
 define synth_run
 mkdir -p $(4)
-SYNTH_TOP='$(1)' SYNTH_LISTS='$(2)' SYNTH_SDC='$(3)' SYNTH_OUT='$(4)' \
+SYNTH_TOP='$(1)' SYNTH_LISTS='$(2)' SYNTH_SDC='$(3)' SYNTH_OUT='$(4)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' \
   SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(JOBS)' \
   $(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(4)/synth.log 2>&1; \
   rc=$$?; grep -E '^(Note: \[FLOW-04|ERROR|Warning)|fakeram7_|^(cells|area|worst slack)' $(4)/synth.log; \
@@ -171,7 +175,7 @@ endef
 define equiv_run
 [ -f $(3)/out/$(4) ] && [ -f $(3)/out/words.v ] && [ -f $(3)/out/stages/ladder.txt ] || \
   { echo "no netlist, word-level view or stages in $(3)/out"; exit 1; }
-$(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+$(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -G ,$(SYNTH_PARAMETERS)) \
   -o $(3)/out/ref.v --findings $(3)/out/ref_findings.txt $(addprefix -f ,$(2)) \
   > $(3)/ref.log 2>&1 || { cat $(3)/ref.log; exit 1; }
 $(call equiv_job,$(1),ref.v,$(4),$(5)_ref,'mode: replace' 'coarse_cells: true' 'control_rule: off') > $(3)/$(5)_ref.yaml

@@ -66,6 +66,11 @@ set options {}
 foreach dir $includes {
   lappend options -include $dir
 }
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend options -parameter $parameter
+  }
+}
 read_rtl -top $top -undefined fixed {*}$options {*}$files
 
 # Registers keep their polarity and their source names so that the
