@@ -94,3 +94,86 @@ det-fer:
 
 det-wordlength:
 	python3 scripts/det_wordlength.py --build-dir $(BUILD_DIR)/study
+
+# Equivalence of the synthesized shipped build with its RTL
+.PHONY: det-equiv
+
+det-equiv: det-synth
+	$(call equiv_run,$(DET_TOP),$(DET_LIST),$(DET_SYN_DIR),net.v,synth)
+
+# Layout of E = 2 with the other parameters at their defaults. The top's
+# parameters are read from the testbench package of that configuration, so
+# the netlist and the testbench that runs it cannot disagree.
+DET_PNR_CFG_PKG ?= dv/det/cfg/brd_det_tb_cfg_s8_w192_e2_pkg.sv
+DET_PNR_PARAMETERS = $(shell sed -n 's/^ *localparam int CFG_\([A-Z_]*\) = \([0-9]*\);.*/\1=\2/p' $(DET_PNR_CFG_PKG))
+DET_PNR_DIR ?= $(BUILD_DIR)/det_pnr
+DET_PNR_CONFIG ?= syn/pnr/det_config.mk
+DET_PNR_SDC ?= syn/pnr/brd_det_top.sdc
+DET_PNR_TARGET ?= finish
+DET_PNR_NETLIST = $(DET_PNR_DIR)/syn/out/net.v
+DET_PNR_ROUTED = $(DET_PNR_DIR)/results/asap7/$(DET_TOP)/base/6_final.v
+
+.PHONY: det-synth-pnr det-pnr det-pnr-report det-equiv-routed det-gls
+
+det-synth-pnr det-pnr det-pnr-report det-equiv-routed det-gls: TOP = $(DET_TOP)
+det-synth-pnr det-pnr det-equiv-routed: SYNTH_PARAMETERS = $(DET_PNR_PARAMETERS)
+
+# Synthesis of the layout configuration alone, as make det-pnr does it
+det-synth-pnr:
+	$(call need_files,$(DET_LIST) $(DET_SDC) $(DET_PNR_CFG_PKG))
+	[ $(words $(DET_PNR_PARAMETERS)) -eq 5 ] || { echo "expected five parameters in $(DET_PNR_CFG_PKG)"; exit 1; }
+	echo "parameters $(DET_PNR_PARAMETERS)"
+	$(call synth_run,$(DET_TOP),$(DET_LIST),$(DET_SDC),$(DET_PNR_DIR)/syn)
+
+det-pnr: det-synth-pnr
+	$(call need_files,$(DET_PNR_CONFIG) $(DET_PNR_SDC))
+	$(call layout_run,$(DET_PNR_CONFIG),$(DET_PNR_NETLIST),$(DET_PNR_SDC),$(DET_PNR_DIR),$(DET_PNR_TARGET))
+	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
+
+det-pnr-report:
+	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
+
+# The routed netlist of make det-pnr against the RTL at the same parameters,
+# guided by the stages of the synthesis that det-pnr ran
+det-equiv-routed:
+	$(call need_files,$(DET_PNR_ROUTED) $(DET_LIST) $(DET_PNR_CFG_PKG))
+	cp $(DET_PNR_ROUTED) $(DET_PNR_DIR)/syn/out/routed.v
+	$(call equiv_run,$(DET_TOP),$(DET_LIST),$(DET_PNR_DIR)/syn,routed.v,routed)
+
+# The routed netlist of make det-pnr through two top-level tests, then from
+# unknown values through reset. The netlist has no parameters, so the
+# parameters of the layout configuration are written into its module header
+# for the testbenches to set. DET_GLS_NETLIST may name another netlist of the
+# same configuration, such as that of make det-synth-pnr.
+DET_GLS_DIR = $(DET_PNR_DIR)/gls
+DET_GLS_NETLIST ?= $(DET_PNR_ROUTED)
+DET_GLS_LIST ?= dv/det/gls/gls.f
+DET_GLS_X_TB ?= dv/det/gls/brd_det_gls_x_tb.sv
+DET_GLS_BENCH ?= brd_det_top_tb
+DET_GLS_RUNS ?= random:1 framing:2
+DET_GLS_X_SEED ?= 3
+
+det-gls:
+	$(call need_files,$(DET_GLS_NETLIST) $(DET_PNR_CFG_PKG) $(DET_GLS_LIST) $(RAM_MODELS_LIST) dv/det/tb/tb.f \
+	  $(DET_GLS_X_TB) $(GLS_CELL_MODELS))
+	mkdir -p $(DET_GLS_DIR)
+	sed -E 's/^module $(DET_TOP) ?\(/module $(DET_TOP) #(parameter $(subst $(space),$(comma) parameter ,$(strip $(DET_PNR_PARAMETERS)))) (/' \
+	  $(DET_GLS_NETLIST) > $(DET_GLS_DIR)/netlist.v
+	grep -q '^module $(DET_TOP) #(' $(DET_GLS_DIR)/netlist.v || { echo "no module $(DET_TOP) in $(DET_GLS_NETLIST)"; exit 1; }
+	{ echo $(DET_PNR_CFG_PKG); \
+	  printf -- '-f %s\n' $(DET_GLS_LIST) $(RAM_MODELS_LIST); \
+	  printf '%s\n' $(GLS_CELL_MODELS) $(DET_GLS_DIR)/netlist.v; \
+	  echo "-f dv/det/tb/tb.f"; } > $(DET_GLS_DIR)/files.f
+	{ cat $(DET_GLS_DIR)/files.f; echo $(DET_GLS_X_TB); } > $(DET_GLS_DIR)/files_x.f
+	failed=0; \
+	for run in $(DET_GLS_RUNS); do \
+	  test=$${run%:*}; seed=$${run#*:}; log=$(DET_GLS_DIR)/$$test.log; start=$$(date +%s); \
+	  $(call gls_run,$(DET_GLS_DIR),$(DET_GLS_DIR)/files.f,$(DET_GLS_BENCH),$$seed,+test=$$test +seed=$$seed,$$log); \
+	  rc=$$?; ( $(call judge_log,$$log,$$rc,$(SIM_ERROR_PATTERN),netlist $$test $$seed) ) || failed=1; \
+	  echo "$$test: $$(grep -hE '^[0-9]+ sectors, ' $$log | tail -n 1), $$(( $$(date +%s) - start )) s"; \
+	done; \
+	log=$(DET_GLS_DIR)/from_x.log; start=$$(date +%s); \
+	$(call gls_run,$(DET_GLS_DIR),$(DET_GLS_DIR)/files_x.f,brd_det_gls_x_tb,$(DET_GLS_X_SEED),+seed=$(DET_GLS_X_SEED),$$log); \
+	rc=$$?; ( $(call judge_log,$$log,$$rc,$(SIM_ERROR_PATTERN),netlist from unknown values) ) || failed=1; \
+	echo "from unknown values: $$(grep -h 'cycles after reset' $$log), $$(( $$(date +%s) - start )) s"; \
+	[ $$failed -eq 0 ]

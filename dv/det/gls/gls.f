@@ -1,0 +1,3 @@
+// Detector package that the testbenches import, beside a netlist of
+// brd_det_top
+rtl/det/brd_det_pkg.sv
