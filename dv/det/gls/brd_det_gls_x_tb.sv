@@ -43,7 +43,9 @@ module brd_det_gls_x_tb;
       .A(CFG_A),
       .E(CFG_E),
       .N_BITS(CFG_N_BITS)
-  ) u_dut (.*);
+  ) u_dut (
+      .*
+  );
 
   initial begin
     clk = 1'b0;
@@ -96,9 +98,9 @@ module brd_det_gls_x_tb;
       @(negedge clk);
       cycle++;
       input_ready_seen = s_axis_tready === 1'b1;
-      apb_ready_seen = apb_pready === 1'b1;
-      apb_rdata_seen = apb_prdata;
-      apb_error_seen = apb_pslverr;
+      apb_ready_seen   = apb_pready === 1'b1;
+      apb_rdata_seen   = apb_prdata;
+      apb_error_seen   = apb_pslverr;
       if (out_of_reset) begin
         checked_cycles++;
         if (checked_cycles == 1) first_unknown_bits = $countbits(m_axis_tdata, 1'bx, 1'bz);
@@ -106,9 +108,15 @@ module brd_det_gls_x_tb;
                 {s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, apb_pready, apb_pslverr}
             )) begin
           unknown_control_cycles++;
-          report($sformatf("unknown control, tready %b tvalid %b tlast %b tuser %h pready %b pslverr %b",
-                           s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, apb_pready,
-                           apb_pslverr));
+          report($sformatf(
+                 "unknown control, tready %b tvalid %b tlast %b tuser %h pready %b pslverr %b",
+                 s_axis_tready,
+                 m_axis_tvalid,
+                 m_axis_tlast,
+                 m_axis_tuser,
+                 apb_pready,
+                 apb_pslverr
+                 ));
         end
         if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
           beats_out++;
@@ -124,15 +132,17 @@ module brd_det_gls_x_tb;
         end
       end else if (cycle > 1 && {s_axis_tready, m_axis_tvalid, apb_pready} !== 3'b000) begin
         reset_faults++;
-        report($sformatf("in reset, tready %b tvalid %b pready %b", s_axis_tready, m_axis_tvalid,
-                         apb_pready));
+        report($sformatf(
+               "in reset, tready %b tvalid %b pready %b", s_axis_tready, m_axis_tvalid, apb_pready
+               ));
       end
     end
   end
 
   task automatic finish_run(input string reason);
-    $display("%0d cycles after reset checked, %0d output beats, %0d unknown bits of m_axis_tdata in the first",
-             checked_cycles, beats_out, first_unknown_bits);
+    $display(
+        "%0d cycles after reset checked, %0d output beats, %0d unknown bits of m_axis_tdata in the first",
+        checked_cycles, beats_out, first_unknown_bits);
     if (reason == "" && unknown_control_cycles + reset_faults + unknown_data_beats + tag_faults != 0)
       reason = $sformatf(
           "%0d cycles with unknown controls, %0d in reset not low, %0d beats with unknown symbols, %0d with a wrong tag",
@@ -161,8 +171,8 @@ module brd_det_gls_x_tb;
   endtask
 
   // One APB transfer from the edge it is called on, with the read data
-  task automatic apb_transfer(input bit write, input logic [11:0] address,
-                              input logic [31:0] wdata, output logic [31:0] rdata);
+  task automatic apb_transfer(input bit write, input logic [11:0] address, input logic [31:0] wdata,
+                              output logic [31:0] rdata);
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
     apb_pwrite <= write;
@@ -175,7 +185,8 @@ module brd_det_gls_x_tb;
       wait_cycle();
     end while (!apb_ready_seen);
     rdata = apb_rdata_seen;
-    if (apb_error_seen !== 1'b0) finish_run($sformatf("PSLVERR %b on address %h", apb_error_seen, address));
+    if (apb_error_seen !== 1'b0)
+      finish_run($sformatf("PSLVERR %b on address %h", apb_error_seen, address));
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
   endtask
