@@ -249,6 +249,16 @@ awk -v corners='$(2)' -v port_latency="$$(sed -n 's/^set port_clock_latency \([0
   -f $(LAYOUT_SUMMARY_SCRIPT) $(call layout_logs,$(1))
 endef
 
+# Area and utilization of the final report, and the hold buffers that each
+# stage of one layout inserted, with their sum
+# $(1) work folder
+define layout_area_and_hold
+grep -h '^Design area' $(1)/logs/asap7/$(TOP)/base/6_report.log | tail -n 1
+{ grep -H 'RSZ-0032' $(1)/logs/asap7/$(TOP)/base/[0-9]_*.log || true; } | \
+  awk '{ stage = $$1; sub(/^.*\//, "", stage); sub(/\.log:.*$$/, "", stage); \
+    print "hold buffers " stage " " $$4; total += $$4 } END { print "hold buffers total " total + 0 }'
+endef
+
 # ---------------------------------------------------------------------------
 # Coverage build, runs and merge, used by dv/coverage.mk
 # ---------------------------------------------------------------------------
