@@ -128,9 +128,11 @@ det-synth-pnr:
 det-pnr: det-synth-pnr
 	$(call need_files,$(DET_PNR_CONFIG) $(DET_PNR_SDC))
 	$(call layout_run,$(DET_PNR_CONFIG),$(DET_PNR_NETLIST),$(DET_PNR_SDC),$(DET_PNR_DIR),$(DET_PNR_TARGET))
+	$(call layout_area_and_hold,$(DET_PNR_DIR))
 	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
 
 det-pnr-report:
+	$(call layout_area_and_hold,$(DET_PNR_DIR))
 	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
 
 # The routed netlist of make det-pnr against the RTL at the same parameters,
