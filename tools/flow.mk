@@ -35,6 +35,8 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SCRIPT := tools/synth.tcl
 EQUIV_BUDGET ?= 3600
 EQUIV_MEMORY_GB ?= 12
+# Jobs of an equivalence run, both unless one is to be run again alone
+EQUIV_JOBS ?= ref words
 
 empty :=
 space := $(empty) $(empty)
@@ -180,7 +182,7 @@ $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -G ,$
   > $(3)/ref.log 2>&1 || { cat $(3)/ref.log; exit 1; }
 $(call equiv_job,$(1),ref.v,$(4),$(5)_ref,'mode: replace' 'coarse_cells: true' 'control_rule: off') > $(3)/$(5)_ref.yaml
 $(call equiv_job,$(1),words.v,$(4),$(5)_words,'mode: strict' 'coarse_cells: words' 'controls: plain') > $(3)/$(5)_words.yaml
-cd $$(realpath $(3)) && for job in $(5)_ref $(5)_words; do \
+cd $$(realpath $(3)) && for job in $(addprefix $(5)_,$(EQUIV_JOBS)); do \
   start=$$(date +%s); \
   $(EQUIV_TOOL) --config $$job.yaml > $$job.log 2>&1; \
   rc=$$?; echo "$$job: exit status $$rc after $$(( $$(date +%s) - start )) s"; \
