@@ -200,7 +200,7 @@ The figures above come from seven ``make synth`` runs and five ``make pnr`` runs
 Detector
 --------
 
-The detector (brd_det_top) is synthesized at its shipped parameters (SAMPLE_W = 8, W = 192, A = 32, E = 8, N_BITS = 36,480) in the same way as the decoder: 480 MHz, the ASAP7 RVT cells at the slow corner, the fakeram Liberty files for the macros, and registers that keep their source names and polarity. ``make det-synth`` writes the netlist and its log to ``build/det/syn``, and ``make det-synth-report`` prints the figures from them. The detector has not been laid out, checked for equivalence or simulated as a netlist.
+The detector (brd_det_top) is synthesized at its shipped parameters (SAMPLE_W = 8, W = 192, A = 32, E = 8, N_BITS = 36,480) in the same way as the decoder: 480 MHz, the ASAP7 RVT cells at the slow corner, the fakeram Liberty files for the macros, and registers that keep their source names and polarity. ``make det-synth`` writes the netlist and its log to ``build/det/syn``, and ``make det-synth-report`` prints the figures from them. A build with two engines is laid out through the stock flow, and its routed netlist is checked for equivalence and run in the simulator.
 
 Constraints
 ~~~~~~~~~~~
@@ -216,6 +216,8 @@ input      ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tlast``, ``s_axis_tuser
 output     ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tuser``,
            ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
 =========  ==========================================================================================
+
+The layout constraints (``syn/pnr/brd_det_top.sdc``) read this file and time the ports as the decoder's layout does, against a virtual clock (``clk_ports``) whose source latency is fixed at the insertion delay of our tree at WC. They also add the delays of ``rst_n`` into the two flops of the synchronizer. We set the latency to 420 ps before the first layout, by scaling the decoder's tree down to the smaller die and the smaller number of registers. Clock tree synthesis then estimated 402 to 411 ps at WC, and the routed tree came out at 348 to 387 ps (see below). An input therefore loses up to about 70 ps of its setup budget at WC against a latency that matched the tree, and an output needs that much more hold padding. The sign-off hook reads the latency back as in the decoder's layout, and every search used 420 ps.
 
 Results
 ~~~~~~~
@@ -306,7 +308,87 @@ endpoint                                                        startpoint      
 
 Synthesis names the gain stage of brd_det_soft (``gain_s5`` to ``part_s6``) as the worst path after its estimate of a layout's repair, with 11 ps to spare. That margin is thin, and the detector has not been laid out.
 
+Layout at E = 2
+~~~~~~~~~~~~~~~
+
+At the shipped size the detector has 582,554 cells, so it is laid out at a reduced size, as the requirements allow past 40,000 cells. The layout build has two engines (E = 2) and keeps SAMPLE_W, W, A and N_BITS at their shipped values, so every unit, the window, the acquisition and the sector length are those that ship. Only the number of engines is smaller. ``make det-pnr`` reads the five parameters from the testbench package of that configuration (``dv/det/cfg/brd_det_tb_cfg_s8_w192_e2_pkg.sv``), which the gate-level runs also use, synthesizes ``brd_det_top`` with them under ``syn/brd_det_top.sdc`` and hands the netlist to the stock flow with ``syn/pnr/det_config.mk`` and ``syn/pnr/brd_det_top.sdc``. It works in ``build/det_pnr``, apart from the decoder's layout, and the routed netlist is ``build/det_pnr/results/asap7/brd_det_top/base/6_final.v``. ``make det-synth-pnr`` runs the synthesis alone, and ``make det-pnr-report`` reads the figures of the last layout again.
+
+=============================================  ==============  ======================
+figure                                         E = 2           make target
+=============================================  ==============  ======================
+worst setup slack, before repair               +210.8 ps       ``make det-synth-pnr``
+worst setup slack, estimate after layout       +6 ps           ``make det-synth-pnr``
+cells                                          154,490         ``make det-synth-pnr``
+registers                                      27,347          ``make det-synth-pnr``
+area                                           34,496 um2      ``make det-synth-pnr``
+area of the macros                             12,139 um2      ``make det-synth-pnr``
+fakeram7_64x256                                8               ``make det-synth-pnr``
+CPU time                                       41 s            ``make det-synth-pnr``
+peak memory                                    0.75 GB         ``make det-synth-pnr``
+=============================================  ==============  ======================
+
+The eight macros are the two alpha buffers and the two output slots of each engine, and the sample slots are flops, as at the shipped size. The flow settings follow the decoder's layout where they apply: both corners at every stage, a halo of 2 um around the macros, hold repair aiming 20 ps past zero after clock tree synthesis and on the global routes, the repair on extracted wires after detailed routing, and the sign-off figures of ``syn/pnr/signoff_report.tcl``. The macros take 35% of the area, so the core is sized for 40% utilization and the cells are placed at a density of 0.60. That gives a die of 297.0 um square.
+
+The first attempt is clean, so no second attempt was made:
+
+==========================================  ===========================================  ==================
+figure                                      first attempt                                make target
+==========================================  ===========================================  ==================
+signal nets, open                           184,823, none open                           ``make det-pnr``
+router DRC violations, final check          0 and 0                                      ``make det-pnr``
+antenna violations, nets and pins           0 and 0                                      ``make det-pnr``
+ports without a min or max delay            0 of 383                                     ``make det-pnr``
+worst setup slack, WC                       +623.1 ps                                    ``make det-pnr``
+worst hold slack, WC                        +55.8 ps                                     ``make det-pnr``
+worst recovery and removal slack, WC        +1,158.9 ps and +202.3 ps                    ``make det-pnr``
+worst setup slack, BC                       +879.4 ps                                    ``make det-pnr``
+worst hold slack, BC                        +12.3 ps (``m_axis_tdata[20]``)              ``make det-pnr``
+worst recovery and removal slack, BC        +1,176.9 ps and +89.0 ps                     ``make det-pnr``
+port clock latency read back                420 ps at both corners, in both searches     ``make det-pnr``
+clock tree at WC, extracted                 348.1 to 387.4 ps, skew 39.3 ps              ``make det-pnr``
+clock tree at BC, extracted                 195.2 to 221.9 ps, skew 26.7 ps              ``make det-pnr``
+cell area and utilization                   36,140 um2, 42%                              ``make det-pnr``
+hold buffers inserted                       2,848                                        ``make det-pnr``
+run time of the layout stages               703 s                                        ``make det-pnr``
+peak memory of a layout stage               2.7 GB (detailed routing)                    ``make det-pnr``
+==========================================  ===========================================  ==================
+
+The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 9 in the floorplan's repair, 2,635 after clock tree synthesis, 127 on the global routes and 77 in the repair after detailed routing. The flow's stages took 703 s, and the layout step of ``make det-pnr`` took 807 s of wall time with four threads, on a shared 8-core machine while the decoder's layout ran beside it. The clock tree has 8 levels and 713 buffers for 27,355 sinks.
+
+The worst setup endpoints at WC are the first stage of brd_det_soft (``alpha_difference_s1`` of engine 1) and stages 1 and 3 of the forward units' branch metrics, all in the engines and all with more than 600 ps to spare. Synthesis had estimated 6 ps after a layout's repair on the soft output's stage 4, so that estimate is cautious for this block. The tightest hold at BC is on the output data, which must not reach the port before 440 ps (the port latency plus 20 ps) while our registers launch at about 200 ps there, so those paths carry the hold padding that the fixed latency costs. The tightest hold inside the block is at the write-data pins of the output-slot macros at BC (+20.2 ps), and the tightest removal is at the path metrics of the backward units (+89.0 ps at BC).
+
+Equivalence checks and netlist runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector's netlists are checked in the same two jobs as the decoder's, against the independent reading of the RTL and against the word-level view of synthesis, with every fakeram macro a black box compared at its pins. The RTL is read with the parameters of the netlist. ``make det-equiv`` synthesizes the shipped build as ``make det-synth`` does and proves that netlist. ``make det-equiv-routed`` proves the routed netlist of ``make det-pnr`` against the RTL at E = 2, in ``build/det_pnr/syn`` beside the stages of the synthesis that ``make det-pnr`` ran, so it must run after ``make det-pnr`` on the same RTL.
+
+``make det-gls`` runs the routed netlist of ``make det-pnr`` with the macro models of ``dv/ram_models`` and the ASAP7 cell models, as ``make gls`` runs the decoder's netlist: four states, zero cell delay, no timing checks, and every register unknown at time 0. The tap, fill and decap cells of the routed netlist have empty models. The netlist has no parameters, so the target writes those of the layout configuration into the header of its copy of the netlist, and the testbenches set them as they do on the RTL. Three runs are made:
+
+* ``random`` (seed 1) and ``framing`` (seed 2) of the detector's top-level testbench at E = 2, with every output beat, tuser and tlast compared bit for bit with the C model. ``random`` sends three sectors with new parameters committed in mid-traffic, and ``framing`` sends thirteen sectors that end in every way the specification allows (full, early and missing tlast, one beat, one window).
+* ``dv/det/gls/brd_det_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes GAIN and reads ID in the first cycles out of reset, streams one sector of 77 beats of random samples with the output always ready, and reads SECTOR_COUNT at the end. In every cycle after the synchronizer releases it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known, and in reset that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. Every output beat must hold known symbols and the sector's tag. The symbols of ``m_axis_tdata`` have no reset, and the run fails if they are known in the first cycle out of reset, because it would then not have started from unknown values.
+
+We tried the last bench on a copy of the synthesized netlist at E = 2 in which the flop of ``m_axis_tlast`` at the head of the output queue had lost its reset. It failed as it should, with ``m_axis_tlast`` unknown in 408 cycles.
+
+The runs below were made on a shared 8-core machine with at most four threads each, on the RTL as it ships. The memory is the checker's peak.
+
+=======================================  ==================  =============================  =============  =========================
+run                                      netlist             result                         run time       make target
+=======================================  ==================  =============================  =============  =========================
+synthesis of the shipped build           E = 8               582,554 cells                  84 s           ``make det-equiv``
+equivalence against the RTL reading      E = 8, synthesized  equivalent, 32 macros at pins  521 s, 9.4 GB  ``make det-equiv``
+equivalence against the word-level view  E = 8, synthesized  stopped, no verdict            none           ``make det-equiv``
+equivalence against the RTL reading      E = 2, routed       equivalent, 8 macros at pins   196 s, 3.4 GB  ``make det-equiv-routed``
+equivalence against the word-level view  E = 2, routed       equivalent, 8 macros at pins   374 s, 4.3 GB  ``make det-equiv-routed``
+top-level test ``random``, seed 1        E = 2, routed       passed, 3 sectors bit-exact    54 s           ``make det-gls``
+top-level test ``framing``, seed 2       E = 2, routed       passed, 13 sectors bit-exact   89 s           ``make det-gls``
+control outputs from unknown values      E = 2, routed       passed, 673 cycles known       16 s           ``make det-gls``
+=======================================  ==================  =============================  =============  =========================
+
+The ``random`` run gave 13,680 output beats in 64,277 cycles and the ``framing`` run 24,500 beats in 115,149 cycles. In the run from unknown values all 188 symbol bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, each of the six control outputs was known in every one of the 673 cycles that followed, and all 77 output beats held known symbols. Before the layout, the synthesized netlist at E = 2 passed the same three runs (``make det-gls DET_GLS_NETLIST=build/det_pnr/syn/out/net.v``).
+
 What was run on the detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Ten synthesis runs were made. The first, on the RTL before the engine change, stopped on the sample-slot array, and every later run has the slots split. Of the nine that finished, four are in the table. Four more gave the same netlist as a run of the table: the first run and the run after the brd_det_bmu repairs were repeated with a longer list of endpoints, and the RTL as it ships was run once more with that list and once after its text was formatted. The last one was the first attempt at stage 3, which gave the -90.5 ps above. The run on the engine at W + A cycles a window was made on a copy of the engine files that is identical to the engine as committed. ``make det-lint`` and ``make det-elab`` passed on the RTL after the brd_det_bmu repairs and on the RTL as it ships. On both, the simulator ran the shipped-configuration lines and the smaller configurations (sample widths 6 and 7 among them) of the detector's top-level test list and every engine line of its unit list. All passed, except four engine lines on the RTL before the engine change, which failed on their throughput target (227.5 cycles a window against 224) with or without these repairs. On the RTL as it ships the chained bench into the decoder passed, and so did the first engine line in the Verilator build of the engine bench. The other Verilator lines were not run.
+
+For the layout, ``make det-synth-pnr`` ran once before the first layout and ``make det-pnr`` once. That attempt was clean, so no second attempt was made, and ``make det-pnr-report`` read its figures again after the area and the hold buffers were added to it. ``make det-gls`` ran on the synthesized netlist at E = 2 and then on the routed netlist, and ``make det-equiv-routed`` ran once, on the routed netlist. The first ``make det-equiv`` was stopped in its first job, when the machine ran short of memory beside the decoder's layout. The second passed its first job and was stopped in the second for the same reason, so the job against the word-level view has not given a verdict on the shipped build. On the RTL, the top-level testbench at E = 2 (``dv/det/cfg/s8_w192_e2.f``) passed ``random`` (seed 1) and ``framing`` (seed 2) in the simulator. That configuration is not in the test list. The shipped size (E = 8) has not been laid out or run as a netlist.
