@@ -200,7 +200,7 @@ The figures above come from seven ``make synth`` runs and five ``make pnr`` runs
 Detector
 --------
 
-The detector (brd_det_top) is synthesized at its shipped parameters (SAMPLE_W = 8, W = 192, A = 32, E = 8, N_BITS = 36,480) in the same way as the decoder: 480 MHz, the ASAP7 RVT cells at the slow corner, the fakeram Liberty files for the macros, and registers that keep their source names and polarity. ``make det-synth`` writes the netlist and its log to ``build/det/syn``, and ``make det-synth-report`` prints the figures from them. A build with two engines is laid out through the stock flow, and its routed netlist is checked for equivalence and run in the simulator.
+The detector (brd_det_top) is synthesized at its shipped parameters (SAMPLE_W = 8, W = 192, A = 32, E = 8, N_BITS = 36,480) in the same way as the decoder: 480 MHz, the ASAP7 RVT cells at the slow corner, the fakeram Liberty files for the macros, and registers that keep their source names and polarity. ``make det-synth`` writes the netlist and its log to ``build/det/syn``, and ``make det-synth-report`` prints the figures from them. A build with two engines is laid out through the stock flow, and its routed netlist is checked for equivalence and run in the simulator. The synthesized netlist of the shipped build is proved equal to its RTL.
 
 Constraints
 ~~~~~~~~~~~
@@ -306,7 +306,7 @@ endpoint                                                        startpoint      
 ``gen_engine[1].u_engine.u_soft.sum_s7[108]``                   ``gen_engine[1].u_engine.u_soft.gain_shift_s6``  +194.3 ps   ``make det-synth``
 ==============================================================  ===============================================  ==========  ======================
 
-Synthesis names the gain stage of brd_det_soft (``gain_s5`` to ``part_s6``) as the worst path after its estimate of a layout's repair, with 11 ps to spare. That margin is thin, and the detector has not been laid out.
+Synthesis names the gain stage of brd_det_soft (``gain_s5`` to ``part_s6``) as the worst path after its estimate of a layout's repair, with 11 ps to spare. That margin is thin, and the shipped size has not been laid out. At E = 2 synthesis gave a similar estimate (6 ps), and the routed layout has more than 600 ps to spare (see below).
 
 Layout at E = 2
 ~~~~~~~~~~~~~~~
@@ -353,7 +353,7 @@ run time of the layout stages               703 s                               
 peak memory of a layout stage               2.7 GB (detailed routing)                    ``make det-pnr``
 ==========================================  ===========================================  ==================
 
-The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 9 in the floorplan's repair, 2,635 after clock tree synthesis, 127 on the global routes and 77 in the repair after detailed routing. The flow's stages took 703 s, and the layout step of ``make det-pnr`` took 807 s of wall time with four threads, on a shared 8-core machine while the decoder's layout ran beside it. The clock tree has 8 levels and 713 buffers for 27,355 sinks.
+The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 9 in the floorplan's repair, 2,635 after clock tree synthesis, 127 on the global routes and 77 in the repair after detailed routing. The flow's stages took 703 s, and the layout step of ``make det-pnr`` took 807 s of wall time with four threads, on a shared 8-core machine while the decoder's layout ran beside it. Clock tree synthesis built a tree of 8 levels and 713 buffers for 27,355 sinks.
 
 The worst setup endpoints at WC are the first stage of brd_det_soft (``alpha_difference_s1`` of engine 1) and stages 1 and 3 of the forward units' branch metrics, all in the engines and all with more than 600 ps to spare. Synthesis had estimated 6 ps after a layout's repair on the soft output's stage 4, so that estimate is cautious for this block. The tightest hold at BC is on the output data, which must not reach the port before 440 ps (the port latency plus 20 ps) while our registers launch at about 200 ps there, so those paths carry the hold padding that the fixed latency costs. The tightest hold inside the block is at the write-data pins of the output-slot macros at BC (+20.2 ps), and the tightest removal is at the path metrics of the backward units (+89.0 ps at BC).
 
@@ -376,7 +376,7 @@ run                                      netlist             result             
 =======================================  ==================  =============================  =============  =========================
 synthesis of the shipped build           E = 8               582,554 cells                  84 s           ``make det-equiv``
 equivalence against the RTL reading      E = 8, synthesized  equivalent, 32 macros at pins  521 s, 9.4 GB  ``make det-equiv``
-equivalence against the word-level view  E = 8, synthesized  stopped, no verdict            none           ``make det-equiv``
+equivalence against the word-level view  E = 8, synthesized  equivalent, 32 macros at pins  342 s, 9.8 GB  ``make det-equiv``
 equivalence against the RTL reading      E = 2, routed       equivalent, 8 macros at pins   196 s, 3.4 GB  ``make det-equiv-routed``
 equivalence against the word-level view  E = 2, routed       equivalent, 8 macros at pins   374 s, 4.3 GB  ``make det-equiv-routed``
 top-level test ``random``, seed 1        E = 2, routed       passed, 3 sectors bit-exact    54 s           ``make det-gls``
@@ -391,4 +391,4 @@ What was run on the detector
 
 Ten synthesis runs were made. The first, on the RTL before the engine change, stopped on the sample-slot array, and every later run has the slots split. Of the nine that finished, four are in the table. Four more gave the same netlist as a run of the table: the first run and the run after the brd_det_bmu repairs were repeated with a longer list of endpoints, and the RTL as it ships was run once more with that list and once after its text was formatted. The last one was the first attempt at stage 3, which gave the -90.5 ps above. The run on the engine at W + A cycles a window was made on a copy of the engine files that is identical to the engine as committed. ``make det-lint`` and ``make det-elab`` passed on the RTL after the brd_det_bmu repairs and on the RTL as it ships. On both, the simulator ran the shipped-configuration lines and the smaller configurations (sample widths 6 and 7 among them) of the detector's top-level test list and every engine line of its unit list. All passed, except four engine lines on the RTL before the engine change, which failed on their throughput target (227.5 cycles a window against 224) with or without these repairs. On the RTL as it ships the chained bench into the decoder passed, and so did the first engine line in the Verilator build of the engine bench. The other Verilator lines were not run.
 
-For the layout, ``make det-synth-pnr`` ran once before the first layout and ``make det-pnr`` once. That attempt was clean, so no second attempt was made, and ``make det-pnr-report`` read its figures again after the area and the hold buffers were added to it. ``make det-gls`` ran on the synthesized netlist at E = 2 and then on the routed netlist, and ``make det-equiv-routed`` ran once, on the routed netlist. The first ``make det-equiv`` was stopped in its first job, when the machine ran short of memory beside the decoder's layout. The second passed its first job and was stopped in the second for the same reason, so the job against the word-level view has not given a verdict on the shipped build. On the RTL, the top-level testbench at E = 2 (``dv/det/cfg/s8_w192_e2.f``) passed ``random`` (seed 1) and ``framing`` (seed 2) in the simulator. That configuration is not in the test list. The shipped size (E = 8) has not been laid out or run as a netlist.
+For the layout, ``make det-synth-pnr`` ran once before the first layout and ``make det-pnr`` once. That attempt was clean, so no second attempt was made, and ``make det-pnr-report`` read its figures again after the area and the hold buffers were added to it. ``make det-gls`` ran on the synthesized netlist at E = 2 and then on the routed netlist, and ``make det-equiv-routed`` ran once, on the routed netlist. The first ``make det-equiv`` was stopped in its first job, when the machine ran short of memory beside the decoder's layout. The second passed its first job and was stopped in the second for the same reason. That job was then run again alone on the same netlist (``make -o det-synth det-equiv EQUIV_JOBS=words``), which gave the verdict in the table. On the RTL, the top-level testbench at E = 2 (``dv/det/cfg/s8_w192_e2.f``) passed ``random`` (seed 1) and ``framing`` (seed 2) in the simulator. That configuration is not in the test list. The shipped size (E = 8) has not been laid out or run as a netlist.
