@@ -355,7 +355,7 @@ peak memory of a layout stage               2.7 GB (detailed routing)           
 
 The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 9 in the floorplan's repair, 2,635 after clock tree synthesis, 127 on the global routes and 77 in the repair after detailed routing. The flow's stages took 703 s, and the layout step of ``make det-pnr`` took 807 s of wall time with four threads, on a shared 8-core machine while the decoder's layout ran beside it. Clock tree synthesis built a tree of 8 levels and 713 buffers for 27,355 sinks.
 
-The worst setup endpoints at WC are the first stage of brd_det_soft (``alpha_difference_s1`` of engine 1) and stages 1 and 3 of the forward units' branch metrics, all in the engines and all with more than 600 ps to spare. Synthesis had estimated 6 ps after a layout's repair on the soft output's stage 4, so that estimate is cautious for this block. The tightest hold at BC is on the output data, which must not reach the port before 440 ps (the port latency plus 20 ps) while our registers launch at about 200 ps there, so those paths carry the hold padding that the fixed latency costs. The tightest hold inside the block is at the write-data pins of the output-slot macros at BC (+20.2 ps), and the tightest removal is at the path metrics of the backward units (+89.0 ps at BC).
+The worst setup endpoints at WC are the first stage of brd_det_soft (``alpha_difference_s1`` of engine 1) and stages 1 and 3 of the forward units' branch metrics, all in the engines and all with more than 600 ps to spare. Synthesis had estimated 6 ps after a layout's repair, on a path from stage 4 to stage 5 of brd_det_soft, so that estimate is cautious for this block. The tightest hold at BC is on the output data, which must not reach the port before 440 ps (the port latency plus 20 ps) while our registers launch at about 200 ps there, so those paths carry the hold padding that the fixed latency costs. The tightest hold inside the block is at the write-data pins of the output-slot macros at BC (+20.2 ps), and the tightest removal is at the path metrics of the backward units (+89.0 ps at BC).
 
 Equivalence checks and netlist runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
