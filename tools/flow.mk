@@ -35,6 +35,8 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SCRIPT := tools/synth.tcl
 EQUIV_BUDGET ?= 3600
 EQUIV_MEMORY_GB ?= 12
+# Jobs of an equivalence run, both unless one is to be run again alone
+EQUIV_JOBS ?= ref words
 
 empty :=
 space := $(empty) $(empty)
@@ -127,11 +129,15 @@ timeout $(TEST_TIMEOUT) $(1)/obj/$(2) +verilator+seed+$(3) \
   +verilator+coverage+file+$(basename $(5)).dat $(4) > $(5) 2>&1
 endef
 
-# Synthesis of the default build at the slow corner
+# Synthesis of the default build at the slow corner. SYNTH_PARAMETERS
+# (name=value words) overrides parameters of the top, here and in the
+# reference of the equivalence check.
 # $(1) top, $(2) file lists, $(3) constraints, $(4) output folder
+SYNTH_PARAMETERS ?=
+
 define synth_run
 mkdir -p $(4)
-SYNTH_TOP='$(1)' SYNTH_LISTS='$(2)' SYNTH_SDC='$(3)' SYNTH_OUT='$(4)' \
+SYNTH_TOP='$(1)' SYNTH_LISTS='$(2)' SYNTH_SDC='$(3)' SYNTH_OUT='$(4)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' \
   SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(JOBS)' \
   $(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(4)/synth.log 2>&1; \
   rc=$$?; grep -E '^(Note: \[FLOW-04|ERROR|Warning)|fakeram7_|^(cells|area|worst slack)' $(4)/synth.log; \
@@ -171,12 +177,12 @@ endef
 define equiv_run
 [ -f $(3)/out/$(4) ] && [ -f $(3)/out/words.v ] && [ -f $(3)/out/stages/ladder.txt ] || \
   { echo "no netlist, word-level view or stages in $(3)/out"; exit 1; }
-$(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+$(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -G ,$(SYNTH_PARAMETERS)) \
   -o $(3)/out/ref.v --findings $(3)/out/ref_findings.txt $(addprefix -f ,$(2)) \
   > $(3)/ref.log 2>&1 || { cat $(3)/ref.log; exit 1; }
 $(call equiv_job,$(1),ref.v,$(4),$(5)_ref,'mode: replace' 'coarse_cells: true' 'control_rule: off') > $(3)/$(5)_ref.yaml
 $(call equiv_job,$(1),words.v,$(4),$(5)_words,'mode: strict' 'coarse_cells: words' 'controls: plain') > $(3)/$(5)_words.yaml
-cd $$(realpath $(3)) && for job in $(5)_ref $(5)_words; do \
+cd $$(realpath $(3)) && for job in $(addprefix $(5)_,$(EQUIV_JOBS)); do \
   start=$$(date +%s); \
   $(EQUIV_TOOL) --config $$job.yaml > $$job.log 2>&1; \
   rc=$$?; echo "$$job: exit status $$rc after $$(( $$(date +%s) - start )) s"; \
@@ -243,6 +249,16 @@ define layout_summary
 $(call need_files,$(call layout_logs,$(1)) $(3))
 awk -v corners='$(2)' -v port_latency="$$(sed -n 's/^set port_clock_latency \([0-9.]*\).*/\1/p' $(3))" \
   -f $(LAYOUT_SUMMARY_SCRIPT) $(call layout_logs,$(1))
+endef
+
+# Area and utilization of the final report, and the hold buffers that each
+# stage of one layout inserted, with their sum
+# $(1) work folder
+define layout_area_and_hold
+grep -h '^Design area' $(1)/logs/asap7/$(TOP)/base/6_report.log | tail -n 1
+{ grep -H 'RSZ-0032' $(1)/logs/asap7/$(TOP)/base/[0-9]_*.log || true; } | \
+  awk '{ stage = $$1; sub(/^.*\//, "", stage); sub(/\.log:.*$$/, "", stage); \
+    print "hold buffers " stage " " $$4; total += $$4 } END { print "hold buffers total " total + 0 }'
 endef
 
 # ---------------------------------------------------------------------------
