@@ -106,55 +106,121 @@ The run has the cells, registers and macros of the last column of the table abov
 Layout at Z = 32, P = 8
 -----------------------
 
-``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk`` and the layout constraints of ``syn/pnr/brd_top.sdc``. The work folder is ``build/pnr``, and the routed netlist, which the equivalence check reads, is ``build/pnr/results/asap7/brd_top/base/6_final.v``. At this size the shipped RTL has 439,201 cells, 72,154 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +274.3 ps before repair. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in under an hour on four cores, so we do not split it into units.
+``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk`` and the layout constraints of ``syn/pnr/brd_top.sdc``. The work folder is ``build/pnr``, and the routed netlist, which the equivalence check reads, is ``build/pnr/results/asap7/brd_top/base/6_final.v``. At this size the shipped RTL has 440,508 cells, 72,548 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +274.3 ps before repair (``make pnr``). The registers include one copy of the last write registers of brd_in for each channel buffer, so a write-data net reaches only the eight macros of one symbol slot of one buffer. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in under an hour on four cores, so we do not split it into units.
 
-The flow reads both ASAP7 corners (WC and BC) at every stage, keeps a halo of 2 um around the macros and sizes the core for 40% utilization, which gives a die of 721.9 um square. The macros take about 70% of the cell area, so the standard cells are spread thinly between them. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. After detailed routing a hook repairs timing once more on extracted wires and reroutes what it changed, aiming 10 ps past zero for hold.
+The flow reads both ASAP7 corners (WC and BC) at every stage. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. After detailed routing a hook repairs timing once more on extracted wires and reroutes what it changed, aiming 10 ps past zero for hold.
+
+Floorplan
+~~~~~~~~~
+
+The die is 721.92 um square with a core margin of 1.08 um, the size that 40% utilization gave in the earlier layouts. It is now set as a fixed area (``DIE_AREA`` and ``CORE_AREA``), because the macros are placed at absolute positions. The flow reports 40% utilization for it. The macros take about 70% of the cell area, so the standard cells are spread thinly between them.
+
+A fakeram7_64x256 is 33.25 um wide and 46.8 um tall, and all 521 of its signal pins sit on M4 along its left edge, one on every M4 track from ``rd_out[0]`` at the bottom to ``clk`` at the top. The earlier layouts let the automatic macro placer arrange the 95 macros with a halo of 2 um, which left channels of about 4 um between pin edges. The write data of the channel buffers could not be routed there (see Results below).
+
+The macros are now placed by ``syn/pnr/macro_place.tcl`` (``MACRO_PLACEMENT_TCL``), which leaves the automatic placer nothing to do. They stand in pairs of columns, four macros high, with the pin edges of a pair facing each other across a channel of 51.4 um. The left column of a pair is mirrored (MY). Stacked macros are 2.16 um apart, and neighbouring pairs stand back to back, 1.3 um apart. Six pairs fill a band of 193.7 um along the top of the core and six more a band along the bottom. The middle band, 328 um tall and the full width of the core, and the rows in the channels hold the standard cells.
+
+======  =======  =====================================  ==============================================
+band    pairs    macros                                 grouping
+======  =======  =====================================  ==============================================
+top     1 and 2  channel buffer 0, 16 banks             even banks in pair 1, odd banks in pair 2
+top     3 and 4  channel buffer 1, 16 banks             as buffer 0
+top     5 and 6  channel buffer 2, 16 banks             as buffer 0
+bottom  1 and 2  row state, 8 lanes of 2 macros         lanes 0 to 3, then 4 to 7
+bottom  3 and 4  APP, 8 banks of 2 sub-banks            banks 0 to 3, then 4 to 7
+bottom  5 and 6  extrinsic buffer, 3 banks of 5 macros  by data slice, the 3 banks of a slice together
+======  =======  =====================================  ==============================================
+
+Pairs are counted from the left. The write data of a channel buffer comes from one symbol slot for the even banks and from the other for the odd banks, so the eight write pins of one bit face a single channel and the net runs straight along it. Bank 2j + slot sits in the same row in all three buffers, so the three copies of a bank that the read select joins lie side by side. The two macros of a row-state lane or of an APP bank share their address and sit across one channel in the same row. The three extrinsic banks take the same write data, so the macros of one data slice are kept together.
+
+Rows and power stripes keep 4 um from the sides of a macro (``MACRO_ROWS_HALO_X``), which leaves the first 4 um of a channel to the pins' own wires and vias, and 2 um from its top and bottom. No row fits between two stacked macros or two pairs, and the narrowest row segment, in a channel, is 43.4 um, so every segment gets its tap cells.
 
 Port timing
 ~~~~~~~~~~~
 
-The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours, so in the layout every port delay is taken against a virtual clock (``clk_ports``) whose source latency is fixed at 540 ps, the insertion delay that our tree gives most registers at WC. The delays themselves are those of synthesis. ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
+The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours, so in the layout every port delay is taken against a virtual clock (``clk_ports``) whose source latency is fixed at 540 ps, the insertion delay that the tree of the earlier floorplan gave most registers at WC. The tree of the placed macros reaches its pins at 535 to 662 ps at WC, so the port clock now sits at the early end of it. The delays themselves are those of synthesis. ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
 
-The budgets follow from the latency. An input leaves the neighbour at 540 ps plus its delay, at least 50 ps and at most 625 ps, and is captured at the tree's arrival at our register. At WC the tree arrives at about 510 to 600 ps, so an input path must take at most about 1,900 ps for setup, and hold needs only a few picoseconds of padding. At BC the tree arrives at about 300 to 360 ps, so an input has more than 200 ps of hold margin before any padding. An output must reach the port by 2,083 + 540 - 625 = 1,998 ps for setup, which leaves about 1,350 ps after the clock-to-output of a register at WC, and no earlier than 540 + 20 = 560 ps for hold. That hold budget is the cost of a single latency: at BC our registers launch at about 330 ps, so every output is padded by about 200 ps of hold buffers at BC, which cost about 450 ps of its setup margin at WC. The sign-off hook reads the latency back from the capture of an output and the launch of an input at each corner and for both searches, and ``make pnr`` fails unless every one equals the value set in the constraints.
+The budgets follow from the latency. An input leaves the neighbour at 540 ps plus its delay, at least 50 ps and at most 625 ps, and is captured at the tree's arrival at our register. At WC the tree arrives at about 535 to 660 ps, so an input path must take at most about 1,900 ps for setup, and hold needs only a few picoseconds of padding. At BC the tree arrives at about 320 to 430 ps, so an input has about 160 ps of hold margin or more before any padding. An output must reach the port by 2,083 + 540 - 625 = 1,998 ps for setup, which leaves about 1,350 ps after the clock-to-output of a register at WC, and no earlier than 540 + 20 = 560 ps for hold. That hold budget is the cost of a single latency: at BC our registers launch at about 320 to 430 ps, so an output is padded by up to about 240 ps of hold buffers at BC, which cost it setup margin at WC (about 450 ps in the earlier floorplan). The sign-off hook reads the latency back from the capture of an output and the launch of an input at each corner and for both searches, and ``make pnr`` fails unless every one equals the value set in the constraints.
 
 Timed against ``clk`` at the port instead, as in the first layouts, every input needed the whole insertion delay of the tree (about 527 ps) in hold buffers at BC, and those on the APB decode made it miss setup at WC by 45.7 ps.
 
 Clock tree
 ~~~~~~~~~~
 
-The tree of the shipped RTL has 12 levels and 2,074 buffers, with the leaves driving at most 64 pins. The table gives its insertion delay and skew as the router reported them, rising edges, from the earliest to the latest register or macro pin:
+In the clean layout the tree has 3,275 buffers in 11 to 13 levels, with the leaves driving at most 64 pins. The table gives its insertion delay and skew as the router reported them, rising edges, from the earliest to the latest register or macro pin. Clock tree synthesis prints a single range without naming its corner. It is given under WC because its latest pin agrees with the latest at WC in the final report.
 
-=====================================  ===================  ===================  ============
-stage and wires                        WC                   BC                   make target
-=====================================  ===================  ===================  ============
-after clock tree synthesis, estimated  583 to 652 ps, 69    341 to 410 ps, 69    ``make pnr``
-after global routing, estimated        590 to 700 ps, 110   356 to 439 ps, 84    ``make pnr``
-after detailed routing, extracted      508 to 600 ps, 92    298 to 363 ps, 65    ``make pnr``
-=====================================  ===================  ===================  ============
+=====================================  ==================  ==================  ============
+stage and wires                        WC                  BC                  make target
+=====================================  ==================  ==================  ============
+after clock tree synthesis, estimated  642 to 667 ps, 25   not printed         ``make pnr``
+final report, extracted                535 to 662 ps, 127  323 to 429 ps, 106  ``make pnr``
+=====================================  ==================  ==================  ============
 
-The last figure of each cell is the skew in ps. The routed figures come from the first run of the table below, timed on its routed design with extracted wires. Note that the routed tree at BC is about 60 ps faster than the estimate on global routes, which is why the outputs still missed hold after the repair on global routes and why the layout now repairs once more after detailed routing.
+The last figure of each cell is the skew in ps. On extracted wires the earliest pins are about 107 ps sooner than clock tree synthesis estimated, and the skew is five times the estimate. The widest pair of the setup search lies in one lane of brd_vnu, whose clock pins ``pair_min_s4`` and ``minimum_s5`` of ``gen_lane[5].u_retire`` are 109 ps apart. We have not traced the earliest pins further. The tree of the automatic macro placement, in the earlier layouts below, had 12 levels and 2,074 buffers:
+
+=====================================  ==================  =================  ============
+stage and wires                        WC                  BC                 make target
+=====================================  ==================  =================  ============
+after clock tree synthesis, estimated  583 to 652 ps, 69   341 to 410 ps, 69  ``make pnr``
+after global routing, estimated        590 to 700 ps, 110  356 to 439 ps, 84  ``make pnr``
+after detailed routing, extracted      508 to 600 ps, 92   298 to 363 ps, 65  ``make pnr``
+=====================================  ==================  =================  ============
+
+The routed figures of that tree come from the first of those attempts, timed on its routed design with extracted wires. The routed tree at BC was about 60 ps faster than the estimate on global routes, which is why the outputs still missed hold after the repair on global routes and why the layout now repairs once more after detailed routing.
 
 In the earlier layout with the port clock following the tree, the router bracketed the port clock between 480 and 1,208 ps. We reran that setup up to global routing to find the late end. Clock tree synthesis built a tree of 20 levels and 3,866 buffers there, and warned that one leaf net (``clknet_leaf_0_clk``) had a slew of 797 ps. Its BUFx24 leaf sat 192 um away from its only sink, the clock pin of channel-buffer macro ``gen_buffer[1].gen_bank[7]`` of brd_in, and that pin was the latest of the whole tree. With the fixed port latency the tree is built without that mode, its largest slew at a register is 163 ps, and no pin is late by more than the skew above.
 
 Results
 ~~~~~~~
 
-We made two attempts at a clean layout of the shipped RTL with the fixed port latency. The first ran the flow as it was. The second added the repair after detailed routing. Neither is clean:
+The layout of the shipped RTL with the placed macros of the floorplan above is clean. Every net is routed, neither the router nor the check of the final report finds a design-rule violation, and no slack is negative at either corner:
 
-========================================  ================================  ================================  ============
-figure                                    first attempt                     second attempt                    make target
-========================================  ================================  ================================  ============
-router DRC violations                     1 short                           1 short                           ``make pnr``
-antenna violations, nets and pins         0 and 0                           0 and 0                           ``make pnr``
-hold buffers inserted                     10,982                            about 11,350                      ``make pnr``
-worst setup slack, extracted              +470.5 ps                         +468.1 ps                         ``make pnr``
-worst hold slack, extracted               -32.6 ps at BC on outputs         +11.1 ps                          ``make pnr``
-final report                              refused by the extraction         refused by the extraction         ``make pnr``
-run time of the layout stages             1,843 s                           2,840 s                           ``make pnr``
-peak memory of a layout stage             6.8 GB                            7.9 GB                            ``make pnr``
-========================================  ================================  ================================  ============
+====================================  ========================================  ============
+figure                                value                                     make target
+====================================  ========================================  ============
+signal nets, open                     551,111, none open                        ``make pnr``
+router DRC violations                 0                                         ``make pnr``
+DRC violations of the final report    0                                         ``make pnr``
+antenna violations, nets and pins     0 and 0                                   ``make pnr``
+ports without a min or max delay      0 of 368                                  ``make pnr``
+port clock latency read back          540.00 ps at both corners, both searches  ``make pnr``
+worst setup slack, WC                 +232.9 ps                                 ``make pnr``
+worst hold slack, WC                  +58.8 ps                                  ``make pnr``
+worst recovery and removal slack, WC  +858.1 ps and +113.7 ps                   ``make pnr``
+worst setup slack, BC                 +676.3 ps                                 ``make pnr``
+worst hold slack, BC                  +22.0 ps                                  ``make pnr``
+worst recovery and removal slack, BC  +1,042.5 ps and +46.8 ps                  ``make pnr``
+hold buffers inserted                 16,125                                    ``make pnr``
+cell area                             214,765 um2                               ``make pnr``
+run time of the layout stages         1,687 s                                   ``make pnr``
+run time of make pnr with synthesis   1,893 s                                   ``make pnr``
+peak memory of a layout stage         9.0 GB (detailed routing)                 ``make pnr``
+====================================  ========================================  ============
 
-Both runs end with the same short on M6, between the nets of write-data bits 50 and 51 of the channel-buffer macros. Each of these nets fans out from one inverter to nine macros of brd_in, whose pins sit next to each other in the narrow channels of the macro array. Detailed routing left it after 18 rounds, the router's own mending of markers could not remove it, and the reroutes of the repair after detailed routing left it too. The extraction of the final report then refuses the layout, so neither run has a final report, and the slacks above are those that the router's repair printed on its own extraction of the routed design (the first attempt's figures come from a timing run of its routed design outside the flow). Every other figure of sign-off is met in the second attempt. The next attempt should give the channels between the channel-buffer macros more room (a wider halo, or the macros of a buffer placed in one row) or spread the fan-out of the write data.
+The slacks are those of the final report, on wires extracted with the platform's rules. The worst setup endpoint at both corners is a bit of the high half of a counter of ``brd_out_regs`` (``count_high[1][2]``). The worst hold endpoint at BC is write-data pin ``wd_in[121]`` of row-state lane 3, and at WC a pipeline register of brd_vnu. Hold buffers were inserted in three rounds: 3,135 after clock tree synthesis, 12,535 on the global routes and 455 by the repair after detailed routing. The last round found 102 endpoints short of hold on extracted wires, by up to 51.4 ps at the output ``m_axis_tdata[60]``, and mended them all. Detailed routing fell from 58,166 violations after its first round to none after its twelfth, and the reroute of the repair after it went from 140 to none in six rounds.
+
+The figures come from ``make pnr`` followed by ``make pnr-report`` in a clean clone, with eight threads, on a shared 8-core machine where other jobs ran at the same time. The peak memory is that of the flow's stage log, and the whole ``make pnr`` peaked at 9.2 GB of resident memory.
+
+Earlier attempts
+~~~~~~~~~~~~~~~~
+
+Two attempts with the automatic macro placement, before the write registers of brd_in were split, were not clean:
+
+=================================  =========================  =========================  ============
+figure                             first attempt              second attempt             make target
+=================================  =========================  =========================  ============
+router DRC violations              1 short                    1 short                    ``make pnr``
+antenna violations, nets and pins  0 and 0                    0 and 0                    ``make pnr``
+hold buffers inserted              10,982                     about 11,350               ``make pnr``
+worst setup slack, extracted       +470.5 ps                  +468.1 ps                  ``make pnr``
+worst hold slack, extracted        -32.6 ps at BC on outputs  +11.1 ps                   ``make pnr``
+final report                       refused by the extraction  refused by the extraction  ``make pnr``
+run time of the layout stages      1,843 s                    2,840 s                    ``make pnr``
+peak memory of a layout stage      6.8 GB                     7.9 GB                     ``make pnr``
+=================================  =========================  =========================  ============
+
+Both runs ended with the same short on M6, between the nets of write-data bits 50 and 51 of the channel-buffer macros. Each of these nets fanned out from one inverter to nine macros of brd_in, whose pins sat next to each other in the 4 um channels of the macro array. Detailed routing left it after 18 rounds, the router's own mending of markers could not remove it, and the reroutes of the repair after detailed routing left it too. The extraction of the final report then refused the layout, so neither run has a final report, and the slacks above are those that the router's repair printed on its own extraction of the routed design (the first attempt's figures come from a timing run of its routed design outside the flow). Every other figure of sign-off was met in the second attempt.
+
+The first attempt with placed macros used 30 um channels and gaps of 27 um between pairs, with rows in both, and the macros of a column touched. The channel buffers routed without trouble there, but global routing overflowed M6 at the pin edges of the extrinsic and the right-hand row-state pair (0.5% of the die above capacity, 116% at the worst spot). Most of the nets there were write data of the row-state lanes, whose drivers sat 150 to 250 um away in the middle of the die, and M6 is the only layer on which a wire crosses a macro sideways. Detailed routing fell from 63,290 violations after its first round to 109 after its seventh and then rose again, to between 130 and 321. We stopped it after 49 rounds (about 32 minutes, at a peak of 10.2 GB) with 256 violations. Two kinds were left: M6 shorts in the channel of the extrinsic pair, and M4 spacing faults at ``rd_out[0]`` of every macro that sat on another, whose wire ran beside the end of a supply stripe on M4. That run inserted 3,857 hold buffers after clock tree synthesis and 9,610 on the global routes, and met setup by 341.3 ps on the global routes. The floorplan above follows from it: the pairs stand back to back, so the channels are 51.4 um wide and hold all the rows beside the macros, and stacked macros are 2.16 um apart. Global routing of the clean run was over capacity on 0.1% of the die, with 109% at the worst spot, at a pin edge of the extrinsic pair.
 
 The first layouts, with the ports against ``clk``, routed cleanly but missed setup at WC by 45.7 ps on ``apb_pslverr``, with a hold slack of +8.0 ps at BC (RTL before the counters were split). A run with the ports on a virtual clock that followed the tree missed hold at every output by up to 666.9 ps and was stopped in detailed routing.
 
@@ -173,7 +239,7 @@ An x of the RTL is free in both jobs, so the netlist must agree whatever value i
 * the ``mixed`` test of the top-level testbench (seed 15), with every output beat and status compared bit for bit with the C model. The testbench and its cover points probe two ports of ``brd_term`` (``term_sched_start`` and ``term_sched_stop``), which the flat netlist does not have. The gate-level build binds a stand-in named ``u_term`` into ``brd_top`` that holds both low (``dv/gls/brd_gls_term_probe.sv``), so the testbench runs unchanged, but the tests that wait for these pulses (``reg_decode`` and the performance runs) cannot run on a netlist.
 * ``dv/gls/brd_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LIMIT in the first cycle out of reset and then streams one sector of random symbols through the block, with its output taken at once. In every cycle from the first after the synchronizer releases until the end of the run it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known. In reset it checks that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. The data registers have no reset, so ``m_axis_tdata`` is unknown in the first cycle out of reset, and the run fails if it is not, because it would then not have started from unknown values.
 
-The runs below were made on a shared 8-core machine with at most four threads each. The synthesized netlists come from the RTL as it ships. The routed netlist comes from the second layout attempt of the RTL as it ships, whose one short keeps it from being clean (see above). It is checked all the same, because it holds every change that placement, the tree and the repairs made.
+The runs below were made on a shared 8-core machine with at most four threads each. The shipped size was checked on the RTL before the write registers of brd_in were split and before the later change to ``brd_vnu_coef``, and has not been checked again since. The Z = 32, P = 8 runs are of the RTL as it ships. The routed netlist is that of the clean layout above, checked in the same clone right after ``make pnr``, and the gate-level runs took the netlist that this ``make pnr`` synthesized.
 
 =======================================  ============================  ==============================  ===============  =====================
 run                                      netlist                       result                          run time         make target
@@ -181,14 +247,14 @@ run                                      netlist                       result   
 synthesis of the shipped size            Z = 304, P = 16               1,076,588 cells                 464 s            ``make equiv``
 equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  933 s, 9.0 GB    ``make equiv``
 equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  1,021 s, 8.8 GB  ``make equiv``
-equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   199 s            ``make equiv-routed``
-equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   319 s            ``make equiv-routed``
-synthesis of Z = 32, P = 8               Z = 32, P = 8                 439,201 cells                   318 s            ``make gls``
-top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    24 s             ``make gls``
-control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      14 s             ``make gls``
+equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   224 s, 8.7 GB    ``make equiv-routed``
+equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   325 s, 9.0 GB    ``make equiv-routed``
+synthesis of Z = 32, P = 8               Z = 32, P = 8                 440,508 cells                   about 200 s      ``make pnr``
+top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    34 s             ``make gls``
+control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      21 s             ``make gls``
 =======================================  ============================  ==============================  ===============  =====================
 
-The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 40 minutes from synthesis to the last verdict. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. The synthesized netlist of Z = 32, P = 8 that ``make gls`` ran is byte for byte the one that ``make pnr`` synthesizes from the same RTL.
+The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 40 minutes from synthesis to the last verdict. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. ``make gls`` found the netlist of ``make pnr`` up to date and ran it without synthesizing again, and the whole target took 55 s. ``make equiv-routed`` took 551 s for both jobs. The synthesis time is the run time of ``make pnr`` less that of its layout stages.
 
 While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the earlier RTL was also proved equal to it in both jobs (about ten minutes each), and ``make gls`` passed on that netlist as well.
 
@@ -196,6 +262,8 @@ What was run
 ------------
 
 The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships, with the ports on a virtual clock. The fourth was stopped at clock tree synthesis, when the router reported that its flow variable for that clock had no effect, and the fifth during detailed routing. The layout figures are those of the third and fifth runs. Later, with the fixed port latency, one run stopped after clock tree synthesis to look at the tree, and two ran the whole flow, the attempts of the results table. The setup with the port clock following the tree was run again up to global routing to find its late pins. The routed design of the first attempt was also timed outside the flow with extracted wires, once as it was and once after a trial of the repair that the second attempt then ran inside the flow. The equivalence checks and gate-level runs are given in the section before this one. The routed netlist has not been simulated.
+
+The layouts with placed macros came after these. The first floorplan was run through global placement on the netlist of the RTL before the write registers of brd_in were split, to check the macro positions, rows, taps and supply nets and to see where the cells went. Two ``make pnr`` runs followed in clean clones, both on RTL with the split write registers: the first attempt of the section on earlier attempts, stopped in detailed routing, and the clean layout of the results, whose floorplan had first been run through its floorplan stages on the netlist of that first attempt. The RTL of the clean run also holds a later change to ``brd_vnu_coef``. ``make gls`` and ``make equiv-routed`` ran in the clone of the clean layout.
 
 Detector
 --------
