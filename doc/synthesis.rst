@@ -249,14 +249,14 @@ An x of the RTL is free in both jobs, so the netlist must agree whatever value i
 * the ``mixed`` test of the top-level testbench (seed 15), with every output beat and status compared bit for bit with the C model. The testbench and its cover points probe two ports of ``brd_term`` (``term_sched_start`` and ``term_sched_stop``), which the flat netlist does not have. The gate-level build binds a stand-in named ``u_term`` into ``brd_top`` that holds both low (``dv/gls/brd_gls_term_probe.sv``), so the testbench runs unchanged, but the tests that wait for these pulses (``reg_decode`` and the performance runs) cannot run on a netlist.
 * ``dv/gls/brd_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LIMIT in the first cycle out of reset and then streams one sector of random symbols through the block, with its output taken at once. In every cycle from the first after the synchronizer releases until the end of the run it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known. In reset it checks that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. The data registers have no reset, so ``m_axis_tdata`` is unknown in the first cycle out of reset, and the run fails if it is not, because it would then not have started from unknown values.
 
-The runs below were made on a shared 8-core machine with at most four threads each. The shipped size was checked on the RTL before the write registers of brd_in were split and before the later change to ``brd_vnu_coef``, and has not been checked again since. The Z = 32, P = 8 runs are of the RTL as it ships. The routed netlist is that of the clean layout above, checked in the same clone right after ``make pnr``, and the gate-level runs took the netlist that this ``make pnr`` synthesized.
+The runs below were made on a shared 8-core machine with at most four threads each. Every run is of the RTL as it ships, on the commit that the clean layout was made on. The routed netlist is that of the clean layout above, checked in the same clone right after ``make pnr``, and the gate-level runs took the netlist that this ``make pnr`` synthesized.
 
 =======================================  ============================  ==============================  ===============  =====================
 run                                      netlist                       result                          run time         make target
 =======================================  ============================  ==============================  ===============  =====================
-synthesis of the shipped size            Z = 304, P = 16               1,076,588 cells                 464 s            ``make equiv``
-equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  933 s, 9.0 GB    ``make equiv``
-equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  1,021 s, 8.8 GB  ``make equiv``
+synthesis of the shipped size            Z = 304, P = 16               1,078,413 cells                 388 s of CPU     ``make equiv``
+equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  696 s, 9.8 GB    ``make equiv``
+equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  598 s, 9.5 GB    ``make equiv``
 equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   224 s, 8.7 GB    ``make equiv-routed``
 equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   325 s, 9.0 GB    ``make equiv-routed``
 synthesis of Z = 32, P = 8               Z = 32, P = 8                 440,508 cells                   about 200 s      ``make pnr``
@@ -264,7 +264,7 @@ top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 1
 control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      21 s             ``make gls``
 =======================================  ============================  ==============================  ===============  =====================
 
-The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 40 minutes from synthesis to the last verdict. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. ``make gls`` found the netlist of ``make pnr`` up to date and ran it without synthesizing again, and the whole target took 55 s. ``make equiv-routed`` took 551 s for both jobs. The synthesis time is the run time of ``make pnr`` less that of its layout stages.
+The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 28 minutes from synthesis to the last verdict, on commit 2c87a7f of main, the commit of the clean layout. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. ``make gls`` found the netlist of ``make pnr`` up to date and ran it without synthesizing again, and the whole target took 55 s. ``make equiv-routed`` took 551 s for both jobs. The synthesis time is the run time of ``make pnr`` less that of its layout stages.
 
 While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the earlier RTL was also proved equal to it in both jobs (about ten minutes each), and ``make gls`` passed on that netlist as well.
 
