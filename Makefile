@@ -441,3 +441,6 @@ include dv/gls/gls.mk
 
 # Detector lint, elaboration and Verilator unit runs
 include dv/det/det.mk
+
+# Equalizer lint, elaboration, synthesis and tests
+include dv/eq/eq.mk
