@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw and run one-line RTL mutants of the decoder or, with --design det, the detector.
+"""Draw and run one-line RTL mutants of the decoder or, with --design det or eq, a companion block.
 
 draw: picks lines with shuf from a fixed seed and appends rows to the table.
 run:  applies each selected row to a copy of rtl/ and runs its test there.
@@ -55,6 +55,14 @@ DET_CONTROL_WORDS = re.compile(
 DET_DEFAULT_TEST = ("brd_det_top_tb", "dv/det/cfg/default.f", "1", "+test=random +start_random")
 DET_SDC = "syn/brd_det_top.sdc"
 
+# Equalizer, with rows in the detector's format
+EQ_TABLE = os.path.join(ROOT, "dv", "mutants", "eq_mutants.tsv")
+EQ_UNITS = ["in", "nco", "interp", "fir", "lms", "ted", "zps", "sync", "out", "regs"]
+EQ_CONTROL_WORDS = re.compile(
+    DET_CONTROL_WORDS.pattern + r"|found|miss|mark|credit|token|slot|window|mode|drain|load|queue|resolved|"
+    r"gap|sync|zps|acq|room|flight")
+EQ_DEFAULT_TEST = ("brd_eq_top_tb", "dv/eq/cfg/default.f", "1", "+test=random +start_random")
+
 
 def unit_of(name):
     match = re.match(r"brd_([a-z]+)", name)
@@ -72,10 +80,20 @@ def det_unit_of(name):
     return match.group(1) if match.group(1) in DET_UNITS else None
 
 
+def eq_unit_of(name):
+    match = re.match(r"brd_eq_([a-z]+)(_[a-z]+)?\.sv$", name)
+    if not match:
+        return None
+    return match.group(1) if match.group(1) in EQ_UNITS else None
+
+
 def unit_files(design):
     if design == "det":
         folder = os.path.join("rtl", "det")
         unit_for = det_unit_of
+    elif design == "eq":
+        folder = os.path.join("rtl", "eq")
+        unit_for = eq_unit_of
     else:
         folder = "rtl"
         unit_for = unit_of
@@ -87,7 +105,7 @@ def unit_files(design):
 
 def candidate_lines(design="decoder"):
     """Lines of unit RTL that one operator of the list can change."""
-    control_words = DET_CONTROL_WORDS if design == "det" else CONTROL_WORDS
+    control_words = {"det": DET_CONTROL_WORDS, "eq": EQ_CONTROL_WORDS}.get(design, CONTROL_WORDS)
     rows = []
     for unit, path in unit_files(design):
         with open(os.path.join(ROOT, path)) as handle:
@@ -133,8 +151,12 @@ def build_dir():
     return os.environ.get("BUILD_DIR") or "build"
 
 
+def table_of(design):
+    return {"det": DET_TABLE, "eq": EQ_TABLE}.get(design, TABLE)
+
+
 def read_table(design="decoder"):
-    table = DET_TABLE if design == "det" else TABLE
+    table = table_of(design)
     if not os.path.exists(table):
         return []
     with open(table) as handle:
@@ -143,12 +165,15 @@ def read_table(design="decoder"):
 
 
 def write_table(rows, design="decoder"):
-    table = DET_TABLE if design == "det" else TABLE
-    fields = DET_FIELDS if design == "det" else FIELDS
+    table = table_of(design)
+    fields = FIELDS if design == "decoder" else DET_FIELDS
     os.makedirs(os.path.dirname(table), exist_ok=True)
     with open(table, "w") as handle:
         if design == "det":
             handle.write("# One-line RTL faults of the detector, drawn by scripts/mutants.py draw --design det."
+                         " Rows are only added.\n")
+        elif design == "eq":
+            handle.write("# One-line RTL faults of the equalizer, drawn by scripts/mutants.py draw --design eq."
                          " Rows are only added.\n")
         else:
             handle.write("# One-line RTL faults, drawn by scripts/mutants.py draw. Rows are only added.\n")
@@ -159,7 +184,7 @@ def write_table(rows, design="decoder"):
 
 
 def draw(args):
-    units = DET_UNITS if args.design == "det" else UNITS
+    units = {"det": DET_UNITS, "eq": EQ_UNITS}.get(args.design, UNITS)
     rows = read_table(args.design)
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [line for line in candidate_lines(args.design) if (line[2], str(line[3])) not in taken]
@@ -169,9 +194,9 @@ def draw(args):
         per_unit = {unit: [line for line in pool if line[0] == unit and line[1] == kind]
                     for unit in units}
         order = {unit: shuf(lines, f"{args.seed}-{kind}-{unit}") for unit, lines in per_unit.items()}
-        if args.design == "det":
-            # The detector units differ in size by a factor of forty, so each
-            # unit gets one line of the kind and the rest follow the line count.
+        if args.design in ("det", "eq"):
+            # The units differ much in size, so each unit gets one line of the
+            # kind while lines last and the rest follow the line count.
             for unit in units:
                 if want > 0 and order[unit]:
                     added.append(order[unit].pop(0))
@@ -189,8 +214,8 @@ def draw(args):
     for unit, kind, path, number, old, new in added:
         row = {"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
                "old": old.strip(), "new": new.strip()}
-        if args.design == "det":
-            bench, flist, seed, plusargs = DET_DEFAULT_TEST
+        if args.design in ("det", "eq"):
+            bench, flist, seed, plusargs = DET_DEFAULT_TEST if args.design == "det" else EQ_DEFAULT_TEST
             row.update({"bench": args.bench or bench, "list": args.list or flist,
                         "seed": args.test_seed or seed, "plusargs": args.plusargs or plusargs})
         else:
@@ -199,7 +224,7 @@ def draw(args):
         rows.append(row)
         next_id += 1
     write_table(rows, args.design)
-    table = DET_TABLE if args.design == "det" else TABLE
+    table = table_of(args.design)
     print(f"drew {len(added)} rows into {os.path.relpath(table, ROOT)}")
     return 0
 
@@ -331,11 +356,12 @@ def prove_det_formal(row, name, target, timeout):
     return f"PASS {name}: proved equivalent to {top} at depth {row['seed']} in {time.time() - started:.0f} s"
 
 
-def run_det(row, timeout):
-    """Detector row: its bench and file list run as a unit test on the copy, or its proof."""
+def run_det(row, timeout, design="det"):
+    """Detector or equalizer row: its bench and file list run as a unit test on the copy, or its proof."""
     test = f"{row['bench']} {os.path.basename(row['list'])} {row['seed']} {row['plusargs']}".strip()
-    name = f"detector mutant {row['id']} ({row['unit']} {row['file']}:{row['line']})"
-    target = os.path.join(ROOT, build_dir(), "mutants", "det", f"m{row['id']}")
+    block = "detector" if design == "det" else "equalizer"
+    name = f"{block} mutant {row['id']} ({row['unit']} {row['file']}:{row['line']})"
+    target = os.path.join(ROOT, build_dir(), "mutants", design, f"m{row['id']}")
     if row["bench"] == "waived":
         return f"WAIVED {name}: {row['note']}"
     if not apply_det(row, target):
@@ -398,7 +424,7 @@ def run_one(row, timeout):
 
 def run(args):
     rows = read_table(args.design)
-    units = set(args.units.split(",")) if args.units else set(DET_UNITS if args.design == "det" else UNITS)
+    units = set(args.units.split(",")) if args.units else set({"det": DET_UNITS, "eq": EQ_UNITS}.get(args.design, UNITS))
     selected = [row for row in rows if row["unit"] in units]
     if args.ids:
         wanted = set(args.ids.split(","))
@@ -407,8 +433,10 @@ def run(args):
         print("no mutants selected")
         return 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runner = run_det if args.design == "det" else run_one
-        results = list(pool.map(lambda row: runner(row, args.timeout), selected))
+        if args.design == "decoder":
+            results = list(pool.map(lambda row: run_one(row, args.timeout), selected))
+        else:
+            results = list(pool.map(lambda row: run_det(row, args.timeout, args.design), selected))
     for line in results:
         print(line)
     killed = sum(1 for line in results if line.startswith("PASS"))
@@ -439,7 +467,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     for command_parser in (draw_parser, run_parser):
-        command_parser.add_argument("--design", choices=("decoder", "det"), default="decoder")
+        command_parser.add_argument("--design", choices=("decoder", "det", "eq"), default="decoder")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
