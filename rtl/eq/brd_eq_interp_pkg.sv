@@ -120,9 +120,9 @@ package brd_eq_interp_pkg;
   };
   // verilog_format: on
 
-  function automatic logic signed [INTERP_H_W-1:0] interp_coef(input int taps, input int phase,
-                                                               input int tap);
-    return INTERP_H[(taps-4)/2][phase][tap];
+  // Set of a tap count
+  function automatic int interp_set(input int taps);
+    return (taps - 4) / 2;
   endfunction
 
 endpackage
