@@ -11,6 +11,7 @@ rtl/eq/brd_eq_ted.sv
 rtl/eq/brd_eq_core.sv
 rtl/eq/brd_eq_zps.sv
 rtl/eq/brd_eq_sync.sv
+rtl/eq/brd_eq_out_fifo.sv
 rtl/eq/brd_eq_out.sv
 rtl/eq/brd_eq_regs.sv
 rtl/eq/brd_eq_top.sv

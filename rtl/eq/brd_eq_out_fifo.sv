@@ -1,0 +1,92 @@
+// Output beat queue with a registered head. A push into an empty queue goes
+// straight to the head, so a beat can leave in the cycle after its push. The
+// writer keeps the credit count and never pushes into a full queue.
+module brd_eq_out_fifo #(
+    parameter  int DEPTH = 64,
+    parameter  int WIDTH = 64,
+    localparam int MEM_DEPTH = DEPTH - 1,
+    localparam int PTR_W = $clog2(MEM_DEPTH),
+    localparam int COUNT_W = $clog2(MEM_DEPTH + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push_valid,
+    input  logic [WIDTH-1:0] push_entry,
+    output logic             head_valid,
+    output logic [WIDTH-1:0] head_entry,
+    input  logic             head_ready
+);
+
+  if (DEPTH < 3 || (DEPTH & (DEPTH - 1)) != 0) begin : gen_depth
+    $error("brd_eq_out_fifo: DEPTH must be a power of two of at least 4");
+  end
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  localparam ptr_t LAST_PTR = ptr_t'(MEM_DEPTH - 1);
+
+  logic [WIDTH-1:0] memory[MEM_DEPTH];
+  ptr_t write_ptr;
+  ptr_t read_ptr;
+  count_t memory_count;
+  logic head_free;
+  logic head_from_memory;
+  logic head_from_push;
+  logic memory_write;
+
+  assign head_free = !head_valid || head_ready;
+  assign head_from_memory = head_free && memory_count != '0;
+  assign head_from_push = head_free && memory_count == '0 && push_valid;
+  assign memory_write = push_valid && !head_from_push;
+
+  // Pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+    end else if (memory_write) begin
+      write_ptr <= (write_ptr == LAST_PTR) ? '0 : write_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr <= '0;
+    end else if (head_from_memory) begin
+      read_ptr <= (read_ptr == LAST_PTR) ? '0 : read_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      memory_count <= '0;
+    end else if (memory_write != head_from_memory) begin
+      memory_count <= memory_write ? memory_count + 1'b1 : memory_count - 1'b1;
+    end
+  end
+
+  // Entries
+  always_ff @(posedge clk) begin
+    if (memory_write) begin
+      memory[write_ptr] <= push_entry;
+    end
+  end
+
+  // Head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (head_free) begin
+      head_valid <= head_from_memory || head_from_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_from_memory) begin
+      head_entry <= memory[read_ptr];
+    end else if (head_from_push) begin
+      head_entry <= push_entry;
+    end
+  end
+
+endmodule
