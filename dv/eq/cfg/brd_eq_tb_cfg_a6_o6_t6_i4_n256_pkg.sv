@@ -1,0 +1,11 @@
+// Smallest widths and taps, 256 data bits
+// Every configuration defines brd_eq_tb_cfg_pkg, so the file name differs from it.
+/* verilator lint_off DECLFILENAME */
+package brd_eq_tb_cfg_pkg;
+  localparam int CFG_ADC_W = 6;
+  localparam int CFG_OUT_W = 6;
+  localparam int CFG_N_TAPS = 6;
+  localparam int CFG_INTERP_TAPS = 4;
+  localparam int CFG_N_BITS = 256;
+endpackage
+/* verilator lint_on DECLFILENAME */

@@ -1,0 +1,11 @@
+// A wider output than the ADC and an odd tap count, 512 data bits
+// Every configuration defines brd_eq_tb_cfg_pkg, so the file name differs from it.
+/* verilator lint_off DECLFILENAME */
+package brd_eq_tb_cfg_pkg;
+  localparam int CFG_ADC_W = 6;
+  localparam int CFG_OUT_W = 8;
+  localparam int CFG_N_TAPS = 11;
+  localparam int CFG_INTERP_TAPS = 8;
+  localparam int CFG_N_BITS = 512;
+endpackage
+/* verilator lint_on DECLFILENAME */
