@@ -318,7 +318,7 @@ for cfg in $$(tr ' ' '\n' <<< "$$cfgs" | sort -u); do \
   item 00-build-$$cfg "build $$cfg" "$(RUN_MAKE) sim-build CFG=$$cfg" "" $$build_limit; \
 done; \
 number=0; \
-for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS); do \
+for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS) $(EQ_TOP_TESTS); do \
   if [ ! -f $$unit_list ]; then \
     item 18-unit-list-$$(basename $$unit_list .list) "unit test list $$unit_list" "echo missing file $$unit_list; exit 1" "" 10; \
     continue; \

@@ -26,3 +26,35 @@ eq-synth:
 
 eq-synth-report:
 	$(call synth_summary,$(EQ_SYN_DIR))
+
+# Top-level tests of the equalizer, in make test and make ci
+EQ_TOP_TESTS ?= dv/tests/eq_top.list
+
+# Performance run of the shipped build, outside the test list: 200
+# back-to-back reads at each ADC offset. The list's short perf line stays in
+# make test as the pass/fail check.
+EQ_PERF_SEED ?= 11
+EQ_PERF_READS ?= 200
+EQ_PERF_TIMEOUT ?= 14400
+EQ_PERF_BENCH = brd_eq_top_tb
+EQ_PERF_FLIST = dv/eq/cfg/default.f
+EQ_PERF_PLUSARGS = +test=perf +PERF_READS=$(EQ_PERF_READS)
+EQ_PERF_DIR = $(EQ_DIR)/perf
+EQ_PERF_LOG = $(BUILD_DIR)/unit/$(EQ_PERF_BENCH)/$(basename $(notdir $(EQ_PERF_FLIST)))/$(EQ_PERF_SEED)$(call plusargs_tag,$(EQ_PERF_PLUSARGS)).log
+
+.PHONY: eq-perf
+
+# Prints the verdict, the figures one a line and the run time
+eq-perf:
+	mkdir -p $(EQ_PERF_DIR)
+	$(RUN_MAKE) unit-build TB=$(EQ_PERF_BENCH) FLIST=$(EQ_PERF_FLIST)
+	start=$$(date +%s); \
+	$(RUN_MAKE) unit-run TB=$(EQ_PERF_BENCH) FLIST=$(EQ_PERF_FLIST) SEED=$(EQ_PERF_SEED) \
+	  PLUSARGS='$(EQ_PERF_PLUSARGS)' TEST_TIMEOUT=$(EQ_PERF_TIMEOUT) > $(EQ_PERF_DIR)/perf.out 2>&1; \
+	rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	cycles=$$(sed -n 's/^[0-9]* reads, [0-9]* input beats, [0-9]* output beats, \([0-9]*\) cycles$$/\1/p' $(EQ_PERF_LOG)); \
+	cat $(EQ_PERF_DIR)/perf.out; \
+	sed -n 's/^PERF //p' $(EQ_PERF_LOG); \
+	echo "eq-perf run time: $$seconds s for $${cycles:-an unknown number of} simulated cycles"; \
+	exit $$rc
