@@ -5,6 +5,7 @@ rtl/eq/brd_eq_interp_pkg.sv
 rtl/eq/brd_eq_in.sv
 rtl/eq/brd_eq_nco.sv
 rtl/eq/brd_eq_interp.sv
+rtl/eq/brd_eq_window.sv
 rtl/eq/brd_eq_fir.sv
 rtl/eq/brd_eq_lms.sv
 rtl/eq/brd_eq_ted.sv

@@ -1,0 +1,173 @@
+// Eight-parallel FIR. Each beat takes one coefficient set from brd_eq_lms in
+// the cycle it enters, multiplies it with a window of its own samples and the
+// last N_TAPS - 1 samples of the read, and sums each output sample in a tree
+// of one add a stage with the rounding constant as an extra operand. End
+// tokens pass through in order with the beats.
+module brd_eq_fir
+  import brd_eq_pkg::*;
+#(
+    parameter int ADC_W = 7,
+    parameter int OUT_W = 8,
+    parameter int N_TAPS = 10,
+    localparam int X_W = ADC_W + 3,
+    localparam int OPERANDS = N_TAPS + 1,
+    localparam int LEVELS = $clog2(OPERANDS),
+    localparam int LATENCY = LEVELS + 1
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 interp_fir_valid,
+    input  brd_eq_beat_t                                         interp_fir_beat,
+    input  logic         [SAMPLES_PER_BEAT-1:0][      X_W-1:0]   interp_fir_x,
+    input  logic         [          N_TAPS-1:0][   COEF_W-1:0]   lms_fir_coef,
+    output logic                                                 fir_units_valid,
+    output brd_eq_beat_t                                         fir_units_beat,
+    output logic         [SAMPLES_PER_BEAT-1:0][    OUT_W-1:0]   fir_units_y,
+    output logic         [SAMPLES_PER_BEAT-1:0][      X_W-1:0]   fir_ted_x,
+    output logic         [          N_TAPS-1:0][   COEF_W-1:0]   fir_ted_coef
+);
+
+  localparam int HISTORY = N_TAPS - 1;
+  localparam int WINDOW = HISTORY + SAMPLES_PER_BEAT;
+  localparam int PRODUCT_W = COEF_W + X_W;
+  localparam int SUM_W = PRODUCT_W + LEVELS;
+  localparam int FIR_SHIFT = COEF_FRAC + 2 + ADC_W - OUT_W;
+  localparam int PADDED = 1 << LEVELS;
+  localparam logic signed [SUM_W-1:0] ROUNDING = SUM_W'(1) <<< (FIR_SHIFT - 1);
+  localparam logic signed [SUM_W-1:0] Y_MAX = SUM_W'((1 << (OUT_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] Y_MIN = -SUM_W'(1 << (OUT_W - 1));
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Beat record and valid along the stages
+  logic [LATENCY:1] valid_q;
+  brd_eq_beat_t [LATENCY:1] beat_q;
+  logic [LATENCY:1][SAMPLES_PER_BEAT-1:0][X_W-1:0] x_q;
+  logic [LATENCY:1][N_TAPS-1:0][COEF_W-1:0] coef_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-1:1], interp_fir_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (interp_fir_valid) begin
+      beat_q[1] <= interp_fir_beat;
+      x_q[1]    <= interp_fir_x;
+      coef_q[1] <= lms_fir_coef;
+    end
+    for (int stage = 2; stage <= LATENCY; stage++) begin
+      if (valid_q[stage-1]) begin
+        beat_q[stage] <= beat_q[stage-1];
+        x_q[stage]    <= x_q[stage-1];
+        coef_q[stage] <= coef_q[stage-1];
+      end
+    end
+  end
+
+  // Sample window
+  logic [WINDOW-1:0][X_W-1:0] window;
+  logic interp_fir_formed;
+
+  assign interp_fir_formed = interp_fir_valid && !interp_fir_beat.end_token;
+
+  brd_eq_window #(
+      .SAMPLE_W(X_W),
+      .HISTORY (HISTORY),
+      .SAMPLES (SAMPLES_PER_BEAT)
+  ) u_window (
+      .clk       (clk),
+      .in_valid  (interp_fir_formed),
+      .in_first  (interp_fir_beat.first),
+      .in_samples(interp_fir_x),
+      .window    (window)
+  );
+
+  // Stage 1: products
+  // Operand N_TAPS of each sample is the rounding constant and the operands
+  // above it are zero, so every level of the tree halves its operands.
+  logic [SAMPLES_PER_BEAT-1:0][N_TAPS-1:0][PRODUCT_W-1:0] product_s1;
+  sum_t [SAMPLES_PER_BEAT-1:0][PADDED-1:0] leaves;
+
+  always_ff @(posedge clk) begin
+    if (interp_fir_valid) begin
+      for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+        for (int tap = 0; tap < N_TAPS; tap++) begin
+          product_s1[sample][tap] <= PRODUCT_W'($signed(lms_fir_coef[tap]) *
+              $signed(window[HISTORY+sample-tap]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+      for (int operand = 0; operand < PADDED; operand++) begin
+        if (operand < N_TAPS) begin
+          leaves[sample][operand] = SUM_W'($signed(product_s1[sample][operand]));
+        end else if (operand == N_TAPS) begin
+          leaves[sample][operand] = ROUNDING;
+        end else begin
+          leaves[sample][operand] = '0;
+        end
+      end
+    end
+  end
+
+  // Stages 2 to LATENCY - 1: sum tree
+  for (genvar depth = 1; depth < LEVELS; depth++) begin : gen_tree
+    localparam int WIDTH = PADDED >> depth;
+    sum_t [SAMPLES_PER_BEAT-1:0][2*WIDTH-1:0] operands;
+    sum_t [SAMPLES_PER_BEAT-1:0][WIDTH-1:0] sum_q;
+
+    if (depth == 1) begin : gen_leaves
+      assign operands = leaves;
+    end else begin : gen_inner
+      assign operands = gen_tree[depth-1].sum_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[depth]) begin
+        for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+          for (int operand = 0; operand < WIDTH; operand++) begin
+            sum_q[sample][operand] <= operands[sample][2*operand] + operands[sample][2*operand+1];
+          end
+        end
+      end
+    end
+  end
+
+  // Stage LATENCY: last add, shift and saturation
+  sum_t [SAMPLES_PER_BEAT-1:0] total;
+  sum_t [SAMPLES_PER_BEAT-1:0] shifted;
+  logic [SAMPLES_PER_BEAT-1:0][OUT_W-1:0] y_out;
+
+  always_comb begin
+    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+      total[sample] = gen_tree[LEVELS-1].sum_q[sample][0] + gen_tree[LEVELS-1].sum_q[sample][1];
+      shifted[sample] = total[sample] >>> FIR_SHIFT;
+      if (shifted[sample] > Y_MAX) begin
+        y_out[sample] = Y_MAX[OUT_W-1:0];
+      end else if (shifted[sample] < Y_MIN) begin
+        y_out[sample] = Y_MIN[OUT_W-1:0];
+      end else begin
+        y_out[sample] = shifted[sample][OUT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[LATENCY-1]) begin
+      fir_units_y <= y_out;
+    end
+  end
+
+  assign fir_units_valid = valid_q[LATENCY];
+  assign fir_units_beat = beat_q[LATENCY];
+  assign fir_ted_x = x_q[LATENCY];
+  assign fir_ted_coef = coef_q[LATENCY];
+
+endmodule

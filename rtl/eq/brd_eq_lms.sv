@@ -1,0 +1,387 @@
+// Sign-error LMS and the live coefficient set. The timing detector hands
+// over each formed beat in order with its error signs, and we sum the
+// gradients in a tree and queue the update with its global beat number. An
+// update is applied in the cycle after the FIR has taken the last beat that
+// must not see it, so beat g always uses the updates of beats up to g - D_L.
+// A COEF_LOAD replaces the set at the first formed beat of its read and
+// drops every update of an earlier beat still queued or in flight.
+module brd_eq_lms
+  import brd_eq_pkg::*;
+#(
+    parameter int ADC_W = 7,
+    parameter int N_TAPS = 10,
+    localparam int X_W = ADC_W + 3
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  brd_eq_params_t [      READ_SLOTS-1:0]                     in_units_params,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [      READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] in_units_load_coef,
+    // Beats entering the FIR
+    input  logic                                                      interp_fir_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  brd_eq_beat_t                                              interp_fir_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [          N_TAPS-1:0][COEF_W-1:0]         lms_fir_coef,
+    // Decided beats from the timing detector
+    input  logic                                                      ted_lms_valid,
+    input  logic           [        GLOBAL_W-1:0]                     ted_lms_global,
+    input  logic                                                      ted_lms_first,
+    input  logic                                                      ted_lms_update,
+    input  logic           [            MU_W-1:0]                     ted_lms_mu,
+    input  logic           [SAMPLES_PER_BEAT-1:0][           1:0]     ted_lms_sign,
+    input  logic           [SAMPLES_PER_BEAT-1:0][       X_W-1:0]     ted_lms_x,
+    input  logic                                                      ted_lms_readback,
+    input  logic           [       READ_ID_W-1:0]                     ted_lms_read,
+    input  logic           [          N_TAPS-1:0][COEF_W-1:0]         ted_lms_coef,
+    output logic                                                      lms_nco_resolved,
+    output logic                                                      lms_out_valid,
+    output logic           [       READ_ID_W-1:0]                     lms_out_read,
+    output logic           [          N_TAPS-1:0][COEF_W-1:0]         lms_out_coef
+);
+
+  localparam int MAIN_TAP = (N_TAPS - 1) / 2;
+  localparam int LEFT_TAP = MAIN_TAP - 1;
+  localparam int RIGHT_TAP = MAIN_TAP + 1;
+  localparam int GRADIENT_TAPS = N_TAPS - 1;
+  localparam int SINGLE_TAPS = N_TAPS - 3;
+  localparam int HISTORY = N_TAPS - 1;
+  localparam int WINDOW = HISTORY + SAMPLES_PER_BEAT;
+  localparam int TERM_W = X_W + 1;
+  localparam int GRADIENT_W = X_W + 4;
+  localparam int DELTA_W = GRADIENT_W + LMS_SHIFT_UP;
+  localparam int QUEUE_DEPTH = 32;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int SIGN_POSITIVE = 0;
+  localparam int SIGN_NEGATIVE = 1;
+  localparam logic signed [ACC_W:0] ACC_MAX = (ACC_W + 1)'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [ACC_W:0] ACC_MIN = -(ACC_W + 1)'(1 << (ACC_W - 1));
+
+  typedef logic signed [GRADIENT_W-1:0] gradient_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    logic [GLOBAL_W-1:0] global_beat;
+    logic [MU_W-1:0] mu;
+    gradient_t pair;
+    gradient_t [SINGLE_TAPS-1:0] single;
+  } update_t;
+
+  typedef struct packed {
+    logic [GLOBAL_W-1:0] global_beat;
+    logic update;
+    logic [MU_W-1:0] mu;
+  } control_t;
+
+  // Taps with a gradient skip MAIN_TAP, and the single taps also skip its
+  // two neighbours
+  function automatic int gradient_tap(input int index);
+    return (index < MAIN_TAP) ? index : index + 1;
+  endfunction
+
+  function automatic int single_tap(input int index);
+    return (index < LEFT_TAP) ? index : index + 3;
+  endfunction
+
+  function automatic int gradient_index(input int tap);
+    return (tap < MAIN_TAP) ? tap : tap - 1;
+  endfunction
+
+  assign lms_nco_resolved = ted_lms_valid;
+
+  // Stage control
+  logic [5:1] valid_q;
+  control_t [5:1] control_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[4:1], ted_lms_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ted_lms_valid) begin
+      control_q[1] <= '{global_beat: ted_lms_global, update: ted_lms_update, mu: ted_lms_mu};
+    end
+    for (int stage = 2; stage <= 5; stage++) begin
+      if (valid_q[stage-1]) begin
+        control_q[stage] <= control_q[stage-1];
+      end
+    end
+  end
+
+  // Sample window
+  logic [WINDOW-1:0][X_W-1:0] window;
+
+  brd_eq_window #(
+      .SAMPLE_W(X_W),
+      .HISTORY (HISTORY),
+      .SAMPLES (SAMPLES_PER_BEAT)
+  ) u_window (
+      .clk       (clk),
+      .in_valid  (ted_lms_valid),
+      .in_first  (ted_lms_first),
+      .in_samples(ted_lms_x),
+      .window    (window)
+  );
+
+  // Stage 1: signed terms
+  term_t [GRADIENT_TAPS-1:0][SAMPLES_PER_BEAT-1:0] term_s1;
+
+  always_ff @(posedge clk) begin
+    if (ted_lms_valid) begin
+      for (int index = 0; index < GRADIENT_TAPS; index++) begin
+        for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+          term_t sample_x;
+          sample_x = TERM_W'($signed(window[HISTORY+sample-gradient_tap(index)]));
+          if (ted_lms_sign[sample][SIGN_POSITIVE]) begin
+            term_s1[index][sample] <= sample_x;
+          end else if (ted_lms_sign[sample][SIGN_NEGATIVE]) begin
+            term_s1[index][sample] <= -sample_x;
+          end else begin
+            term_s1[index][sample] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Stages 2 to 4: gradient tree
+  gradient_t [GRADIENT_TAPS-1:0][3:0] quarter_s2;
+  gradient_t [GRADIENT_TAPS-1:0][1:0] half_s3;
+  gradient_t [GRADIENT_TAPS-1:0] gradient_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int index = 0; index < GRADIENT_TAPS; index++) begin
+        for (int part = 0; part < 4; part++) begin
+          quarter_s2[index][part] <= GRADIENT_W'(term_s1[index][2*part]) +
+              GRADIENT_W'(term_s1[index][2*part+1]);
+        end
+      end
+    end
+    if (valid_q[2]) begin
+      for (int index = 0; index < GRADIENT_TAPS; index++) begin
+        for (int part = 0; part < 2; part++) begin
+          half_s3[index][part] <= quarter_s2[index][2*part] + quarter_s2[index][2*part+1];
+        end
+      end
+    end
+    if (valid_q[3]) begin
+      for (int index = 0; index < GRADIENT_TAPS; index++) begin
+        gradient_s4[index] <= half_s3[index][0] + half_s3[index][1];
+      end
+    end
+  end
+
+  // Stage 5: common gradient of the neighbours
+  logic signed [GRADIENT_W:0] pair_sum;
+  update_t update_s5;
+
+  assign pair_sum = (GRADIENT_W + 1)'(gradient_s4[gradient_index(LEFT_TAP)]) +
+      (GRADIENT_W + 1)'(gradient_s4[gradient_index(RIGHT_TAP)]);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      update_s5.global_beat <= control_q[4].global_beat;
+      update_s5.mu <= control_q[4].mu;
+      update_s5.pair <= GRADIENT_W'(pair_sum >>> 1);
+      for (int index = 0; index < SINGLE_TAPS; index++) begin
+        update_s5.single[index] <= gradient_s4[gradient_index(single_tap(index))];
+      end
+    end
+  end
+
+  // Load at the first formed beat of a read
+  // A read without a formed beat leaves its load to the next formed beat,
+  // and a later read's own load replaces it.
+  logic interp_fir_formed;
+  logic interp_fir_empty_read;
+  logic [READ_ID_W-1:0] interp_fir_read;
+  logic load;
+  logic [N_TAPS-1:0][COEF_W-1:0] load_coef;
+  logic carry_q;
+  logic [N_TAPS-1:0][COEF_W-1:0] carry_coef_q;
+
+  assign interp_fir_read = interp_fir_beat.read;
+  assign interp_fir_formed = interp_fir_valid && !interp_fir_beat.end_token;
+  assign interp_fir_empty_read = interp_fir_valid && interp_fir_beat.end_token &&
+      interp_fir_beat.beat == '0 && in_units_params[interp_fir_read].coef_load;
+  assign load = interp_fir_formed && interp_fir_beat.first &&
+      (in_units_params[interp_fir_read].coef_load || carry_q);
+  assign load_coef = in_units_params[interp_fir_read].coef_load ?
+      in_units_load_coef[interp_fir_read] : carry_coef_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q <= 1'b0;
+    end else if (interp_fir_empty_read) begin
+      carry_q <= 1'b1;
+    end else if (load) begin
+      carry_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (interp_fir_empty_read) begin
+      carry_coef_q <= in_units_load_coef[interp_fir_read];
+    end
+  end
+
+  // Updates of beats before a load are dropped until the load's own beat
+  // comes through
+  logic dropping_q;
+  logic [GLOBAL_W-1:0] drop_global_q;
+  logic reached_load;
+  logic push;
+
+  assign reached_load = update_s5.global_beat == drop_global_q;
+  assign push = valid_q[5] && control_q[5].update && (!dropping_q || reached_load) && !load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropping_q <= 1'b0;
+      drop_global_q <= '0;
+    end else if (load) begin
+      dropping_q <= 1'b1;
+      drop_global_q <= interp_fir_beat.global_beat;
+    end else if (valid_q[5] && reached_load) begin
+      dropping_q <= 1'b0;
+    end
+  end
+
+  // Queue of updates waiting for their beat
+  update_t [QUEUE_DEPTH-1:0] queue_q;
+  logic [QUEUE_W-1:0] head_q;
+  logic [QUEUE_W-1:0] tail_q;
+  logic [QUEUE_W:0] count_q;
+  update_t head;
+  logic [GLOBAL_W-1:0] fir_next_q;
+  logic [GLOBAL_W-1:0] fir_next;
+  logic [GLOBAL_W-1:0] head_age;
+  logic apply;
+
+  assign head = queue_q[head_q];
+  assign fir_next = interp_fir_formed ? interp_fir_beat.global_beat + 1'b1 : fir_next_q;
+  assign head_age = fir_next - head.global_beat;
+  assign apply = count_q != '0 && head_age >= GLOBAL_W'(D_L) && !load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_next_q <= '0;
+    end else if (interp_fir_formed) begin
+      fir_next_q <= fir_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (load) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (apply) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(apply);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[tail_q] <= update_s5;
+    end
+  end
+
+  // Accumulators
+  // The neighbours of MAIN_TAP move together or not at all, so their
+  // difference stays as it was loaded.
+  acc_t [N_TAPS-1:0] acc_q;
+  logic signed [SINGLE_TAPS-1:0][ACC_W:0] single_next;
+  logic signed [ACC_W:0] left_next;
+  logic signed [ACC_W:0] right_next;
+  logic pair_fits;
+  logic signed [DELTA_W-1:0] pair_delta;
+
+  function automatic logic signed [DELTA_W-1:0] delta(input gradient_t gradient,
+                                                      input logic [MU_W-1:0] mu);
+    return (DELTA_W'(gradient) <<< LMS_SHIFT_UP) >>> mu;
+  endfunction
+
+  function automatic logic fits(input logic signed [ACC_W:0] value);
+    return value <= ACC_MAX && value >= ACC_MIN;
+  endfunction
+
+  assign pair_delta = delta(head.pair, head.mu);
+  assign left_next = (ACC_W + 1)'(acc_q[LEFT_TAP]) - (ACC_W + 1)'(pair_delta);
+  assign right_next = (ACC_W + 1)'(acc_q[RIGHT_TAP]) - (ACC_W + 1)'(pair_delta);
+  assign pair_fits = fits(left_next) && fits(right_next);
+
+  always_comb begin
+    for (int index = 0; index < SINGLE_TAPS; index++) begin
+      single_next[index] = (ACC_W + 1)'(acc_q[single_tap(index)]) -
+          (ACC_W + 1)'(delta(head.single[index], head.mu));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tap = 0; tap < N_TAPS; tap++) begin
+        acc_q[tap] <= (tap == MAIN_TAP) ? ACC_W'(1 << (COEF_FRAC + LMS_FRAC)) : '0;
+      end
+    end else if (load) begin
+      for (int tap = 0; tap < N_TAPS; tap++) begin
+        acc_q[tap] <= {load_coef[tap], LMS_FRAC'(0)};
+      end
+    end else if (apply) begin
+      for (int index = 0; index < SINGLE_TAPS; index++) begin
+        if (single_next[index] > ACC_MAX) begin
+          acc_q[single_tap(index)] <= ACC_MAX[ACC_W-1:0];
+        end else if (single_next[index] < ACC_MIN) begin
+          acc_q[single_tap(index)] <= ACC_MIN[ACC_W-1:0];
+        end else begin
+          acc_q[single_tap(index)] <= single_next[index][ACC_W-1:0];
+        end
+      end
+      if (pair_fits) begin
+        acc_q[LEFT_TAP]  <= left_next[ACC_W-1:0];
+        acc_q[RIGHT_TAP] <= right_next[ACC_W-1:0];
+      end
+    end
+  end
+
+  // Coefficients of the beat entering the FIR
+  always_comb begin
+    for (int tap = 0; tap < N_TAPS; tap++) begin
+      lms_fir_coef[tap] = load ? load_coef[tap] : acc_q[tap][ACC_W-1-:COEF_W];
+    end
+  end
+
+  // Read-back of the set used by beat m_d
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lms_out_valid <= 1'b0;
+    end else begin
+      lms_out_valid <= ted_lms_readback;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ted_lms_readback) begin
+      lms_out_read <= ted_lms_read;
+      lms_out_coef <= ted_lms_coef;
+    end
+  end
+
+endmodule
