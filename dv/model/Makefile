@@ -48,3 +48,19 @@ $(BUILD)/brd_det_selftest: det_selftest.c $(BUILD)/libbrd_model.a $(HEADERS)
 
 clean:
 	rm -rf $(BUILD)
+
+# Equalizer model
+.PHONY: eq-check
+
+all: $(BUILD)/brd_eq_model $(BUILD)/brd_eq_selftest
+
+check: eq-check
+
+eq-check: $(BUILD)/brd_eq_selftest
+	$(BUILD)/brd_eq_selftest
+
+$(BUILD)/brd_eq_model: eq_main.c $(BUILD)/libbrd_model.a $(HEADERS)
+	$(CC) $(CFLAGS) eq_main.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
+
+$(BUILD)/brd_eq_selftest: eq_selftest.c $(BUILD)/libbrd_model.a $(HEADERS)
+	$(CC) $(CFLAGS) eq_selftest.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
