@@ -61,12 +61,14 @@ module brd_eq_lms
   typedef logic signed [GRADIENT_W-1:0] gradient_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [ACC_W:0] acc_next_t;
+
+  typedef logic signed [DELTA_W-1:0] delta_t;
 
   typedef struct packed {
     logic [GLOBAL_W-1:0] global_beat;
-    logic [MU_W-1:0] mu;
-    gradient_t pair;
-    gradient_t [SINGLE_TAPS-1:0] single;
+    delta_t pair;
+    delta_t [SINGLE_TAPS-1:0] single;
   } update_t;
 
   typedef struct packed {
@@ -178,9 +180,13 @@ module brd_eq_lms
     end
   end
 
-  // Stage 5: common gradient of the neighbours
+  // Stage 5: common gradient of the neighbours, and the steps
   logic signed [GRADIENT_W:0] pair_sum;
   update_t update_s5;
+
+  function automatic delta_t delta(input gradient_t gradient, input logic [MU_W-1:0] mu);
+    return (DELTA_W'(gradient) <<< LMS_SHIFT_UP) >>> mu;
+  endfunction
 
   assign pair_sum = (GRADIENT_W + 1)'(gradient_s4[gradient_index(LEFT_TAP)]) +
       (GRADIENT_W + 1)'(gradient_s4[gradient_index(RIGHT_TAP)]);
@@ -188,10 +194,10 @@ module brd_eq_lms
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       update_s5.global_beat <= control_q[4].global_beat;
-      update_s5.mu <= control_q[4].mu;
-      update_s5.pair <= GRADIENT_W'(pair_sum >>> 1);
+      update_s5.pair <= delta(GRADIENT_W'(pair_sum >>> 1), control_q[4].mu);
       for (int index = 0; index < SINGLE_TAPS; index++) begin
-        update_s5.single[index] <= gradient_s4[gradient_index(single_tap(index))];
+        update_s5.single[index] <=
+            delta(gradient_s4[gradient_index(single_tap(index))], control_q[4].mu);
       end
     end
   end
@@ -255,52 +261,70 @@ module brd_eq_lms
   end
 
   // Queue of updates waiting for their beat
+  // The head sits in its own register, so the accumulators start from a flop.
+  // Formed beats reach the FIR with consecutive global numbers, so the beat
+  // entering now is fir_next_q.
   update_t [QUEUE_DEPTH-1:0] queue_q;
-  logic [QUEUE_W-1:0] head_q;
-  logic [QUEUE_W-1:0] tail_q;
-  logic [QUEUE_W:0] count_q;
-  update_t head;
+  logic [QUEUE_W-1:0] read_q;
+  logic [QUEUE_W-1:0] write_q;
+  logic [QUEUE_W:0] stored_q;
+  logic head_valid_q;
+  update_t head_q;
   logic [GLOBAL_W-1:0] fir_next_q;
-  logic [GLOBAL_W-1:0] fir_next;
   logic [GLOBAL_W-1:0] head_age;
+  logic head_free;
+  logic take_stored;
+  logic bypass;
+  logic store;
   logic apply;
 
-  assign head = queue_q[head_q];
-  assign fir_next = interp_fir_formed ? interp_fir_beat.global_beat + 1'b1 : fir_next_q;
-  assign head_age = fir_next - head.global_beat;
-  assign apply = count_q != '0 && head_age >= GLOBAL_W'(D_L) && !load;
+  assign head_age = fir_next_q - head_q.global_beat;
+  assign apply = head_valid_q && !load && (head_age >= GLOBAL_W'(D_L) ||
+      (interp_fir_formed && head_age == GLOBAL_W'(D_L - 1)));
+  assign head_free = !head_valid_q || apply;
+  assign take_stored = head_free && stored_q != '0;
+  assign bypass = push && head_free && stored_q == '0;
+  assign store = push && !bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fir_next_q <= '0;
     end else if (interp_fir_formed) begin
-      fir_next_q <= fir_next;
+      fir_next_q <= fir_next_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      read_q       <= '0;
+      write_q      <= '0;
+      stored_q     <= '0;
+      head_valid_q <= 1'b0;
     end else if (load) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      read_q       <= '0;
+      write_q      <= '0;
+      stored_q     <= '0;
+      head_valid_q <= 1'b0;
     end else begin
-      if (push) begin
-        tail_q <= tail_q + 1'b1;
+      if (store) begin
+        write_q <= write_q + 1'b1;
       end
-      if (apply) begin
-        head_q <= head_q + 1'b1;
+      if (take_stored) begin
+        read_q <= read_q + 1'b1;
       end
-      count_q <= count_q + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(apply);
+      stored_q <= stored_q + (QUEUE_W + 1)'(store) - (QUEUE_W + 1)'(take_stored);
+      head_valid_q <= (head_valid_q && !apply) || take_stored || bypass;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push) begin
-      queue_q[tail_q] <= update_s5;
+    if (store) begin
+      queue_q[write_q] <= update_s5;
+    end
+    if (take_stored) begin
+      head_q <= queue_q[read_q];
+    end else if (bypass) begin
+      head_q <= update_s5;
     end
   end
 
@@ -308,30 +332,22 @@ module brd_eq_lms
   // The neighbours of MAIN_TAP move together or not at all, so their
   // difference stays as it was loaded.
   acc_t [N_TAPS-1:0] acc_q;
-  logic signed [SINGLE_TAPS-1:0][ACC_W:0] single_next;
-  logic signed [ACC_W:0] left_next;
-  logic signed [ACC_W:0] right_next;
+  acc_next_t [SINGLE_TAPS-1:0] single_next;
+  acc_next_t left_next;
+  acc_next_t right_next;
   logic pair_fits;
-  logic signed [DELTA_W-1:0] pair_delta;
-
-  function automatic logic signed [DELTA_W-1:0] delta(input gradient_t gradient,
-                                                      input logic [MU_W-1:0] mu);
-    return (DELTA_W'(gradient) <<< LMS_SHIFT_UP) >>> mu;
-  endfunction
-
-  function automatic logic fits(input logic signed [ACC_W:0] value);
+  function automatic logic fits(input acc_next_t value);
     return value <= ACC_MAX && value >= ACC_MIN;
   endfunction
 
-  assign pair_delta = delta(head.pair, head.mu);
-  assign left_next = (ACC_W + 1)'(acc_q[LEFT_TAP]) - (ACC_W + 1)'(pair_delta);
-  assign right_next = (ACC_W + 1)'(acc_q[RIGHT_TAP]) - (ACC_W + 1)'(pair_delta);
+  assign left_next = (ACC_W + 1)'(acc_q[LEFT_TAP]) - (ACC_W + 1)'(head_q.pair);
+  assign right_next = (ACC_W + 1)'(acc_q[RIGHT_TAP]) - (ACC_W + 1)'(head_q.pair);
   assign pair_fits = fits(left_next) && fits(right_next);
 
   always_comb begin
     for (int index = 0; index < SINGLE_TAPS; index++) begin
       single_next[index] = (ACC_W + 1)'(acc_q[single_tap(index)]) -
-          (ACC_W + 1)'(delta(head.single[index], head.mu));
+          (ACC_W + 1)'(head_q.single[index]);
     end
   end
 

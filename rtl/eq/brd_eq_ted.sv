@@ -376,7 +376,7 @@ module brd_eq_ted
 
   always_comb begin
     for (int back = 0; back < 3; back++) begin
-      mark_bits[back] = mark_params.sync_pattern[int'(mark_params.sm_len)-1-back];
+      mark_bits[back] = mark_params.sync_pattern[5'(mark_params.sm_len-6'(back+1))];
     end
     for (int index = 0; index < BITS; index++) begin
       int position;
@@ -384,7 +384,12 @@ module brd_eq_ted
       position = index - CARRIED;
       back = int'(sync_units_mark.offset) - position;
       mark_force[index] = back >= 0;
-      mark_value[index] = (back >= 0 && back < 3) ? mark_bits[back] : 1'b0;
+      case (back)
+        0: mark_value[index] = mark_bits[0];
+        1: mark_value[index] = mark_bits[1];
+        2: mark_value[index] = mark_bits[2];
+        default: mark_value[index] = 1'b0;
+      endcase
     end
   end
 
