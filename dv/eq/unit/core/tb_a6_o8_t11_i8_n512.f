@@ -1,0 +1,3 @@
+// brd_eq_core testbench at configuration a6_o8_t11_i8_n512
+dv/eq/cfg/brd_eq_tb_cfg_a6_o8_t11_i8_n512_pkg.sv
+-f dv/eq/unit/core/sources.f
