@@ -64,3 +64,13 @@ $(BUILD)/brd_eq_model: eq_main.c $(BUILD)/libbrd_model.a $(HEADERS)
 
 $(BUILD)/brd_eq_selftest: eq_selftest.c $(BUILD)/libbrd_model.a $(HEADERS)
 	$(CC) $(CFLAGS) eq_selftest.c $(BUILD)/libbrd_model.a -o $@ $(LDLIBS)
+
+# Lock of the default registers over channel reads, outside CI
+EQ_LOCK_ARGS ?= --reads 1000 --snr 13.7
+
+.PHONY: eq-lock
+
+eq-lock: $(BUILD)/brd_eq_model
+	$(BUILD)/brd_eq_model $(EQ_LOCK_ARGS)
+	$(BUILD)/brd_eq_model $(EQ_LOCK_ARGS) --freq 0.9375 --offset 0 --offset 0.2
+	$(BUILD)/brd_eq_model $(EQ_LOCK_ARGS) --freq 1.0625 --offset 0 --offset -0.2

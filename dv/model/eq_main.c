@@ -31,6 +31,7 @@ typedef struct {
   long long found;
   long long missed;
   long long false_marks;
+  long long slips;
   long long bits;
   long long bit_errors;
   long long worst_read;
@@ -61,6 +62,23 @@ static void usage(void) {
       "  --seed N            random seed (1)\n");
 }
 
+/* Decisions over bits first to last match the data better than at a shift of one or two */
+static int aligned(const brd_eq_read_t *read, const brd_eq_channel_read_t *written, int first,
+                   int last) {
+  int errors[5] = {0, 0, 0, 0, 0};
+  int shift;
+  int i;
+
+  if (first < 2) first = 2;
+  for (shift = -2; shift <= 2; shift++)
+    for (i = first; i < last; i++)
+      errors[shift + 2] +=
+          read->decision[read->k_end + 1 + i] != written->bits[written->data_start + i + shift];
+  for (shift = 0; shift < 5; shift++)
+    if (shift != 2 && errors[shift] <= errors[2]) return 0;
+  return 1;
+}
+
 /* A read counts as locked when its tentative decisions match the data */
 static void *worker(void *argument) {
   job_t *job = (job_t *)argument;
@@ -82,6 +100,7 @@ static void *worker(void *argument) {
     int index;
     int errors = 0;
     int misaligned = 0;
+    int slipped = 0;
     int i;
 
     pthread_mutex_lock(&job->lock);
@@ -96,18 +115,10 @@ static void *worker(void *argument) {
                job->load, job->coef, &read);
 
     if (read.found) {
-      int span = read.data - 4;
-      int shift;
-
-      for (i = 2; i < span; i++)
+      for (i = 2; i < read.data - 4; i++)
         errors += read.decision[read.k_end + 1 + i] != written.bits[written.data_start + i];
-      for (shift = -2; shift <= 2; shift += 1) {
-        int others = 0;
-        if (shift == 0) continue;
-        for (i = 2; i < span; i++)
-          others += read.decision[read.k_end + 1 + i] != written.bits[written.data_start + i + shift];
-        if (others <= errors) misaligned = 1;
-      }
+      misaligned = !aligned(&read, &written, 2, 1024);
+      slipped = !misaligned && !aligned(&read, &written, read.data - 1028, read.data - 4);
     }
     pthread_mutex_lock(&job->lock);
     if (!read.found) {
@@ -115,6 +126,9 @@ static void *worker(void *argument) {
       job->last_missed_seed = index;
     } else if (misaligned) {
       job->false_marks++;
+      job->last_missed_seed = index;
+    } else if (slipped) {
+      job->slips++;
       job->last_missed_seed = index;
     } else {
       double t_error = fabs(read.final_t / 1048576.0 - job->t);
@@ -203,22 +217,22 @@ int main(int argc, char **argv) {
   printf("SNR %.2f dB, PW50 %.2f, FREQ_INIT %d, %s coefficients, %s mode, %d reads a point\n",
          job.snr_db, job.pw50, job.params.freq_init, unity ? "unity" : "MMSE",
          job.arith == BRD_EQ_FLOAT ? "float" : "fixed", job.reads);
-  printf("%10s %10s %8s %8s %8s %12s %10s %12s\n", "offset %", "T", "locked", "missed", "false",
-         "tentative BER", "worst read", "worst dT");
+  printf("%10s %10s %8s %8s %8s %8s %14s %10s %10s\n", "offset %", "T", "locked", "missed", "false",
+         "slipped", "tentative BER", "worst read", "worst dT");
   for (point = 0; point < n_offsets; point++) {
     pthread_t workers[64];
 
     job.t = freq * (1.0 + offsets[point] / 100.0);
     job.next = 0;
-    job.found = job.missed = job.false_marks = job.bits = job.bit_errors = job.worst_read = 0;
+    job.found = job.missed = job.false_marks = job.slips = job.bits = job.bit_errors = job.worst_read = 0;
     job.worst_t_error = 0.0;
     job.last_missed_seed = -1;
     pthread_mutex_init(&job.lock, NULL);
     for (i = 0; i < threads && i < 64; i++) pthread_create(&workers[i], NULL, worker, &job);
     for (i = 0; i < threads && i < 64; i++) pthread_join(workers[i], NULL);
     pthread_mutex_destroy(&job.lock);
-    printf("%10.3f %10.6f %8lld %8lld %8lld %12.3e %10lld %12.2e", offsets[point], job.t,
-           job.found, job.missed, job.false_marks,
+    printf("%10.3f %10.6f %8lld %8lld %8lld %8lld %14.3e %10lld %10.2e", offsets[point], job.t,
+           job.found, job.missed, job.false_marks, job.slips,
            job.bits ? (double)job.bit_errors / (double)job.bits : 0.0, job.worst_read,
            job.worst_t_error);
     if (job.last_missed_seed >= 0) printf("  (read %d failed)", job.last_missed_seed);
