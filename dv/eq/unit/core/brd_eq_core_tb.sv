@@ -131,6 +131,9 @@ module brd_eq_core_tb;
   int front_latency;
   int idle_percent;
   int stall_percent;
+  int reset_read;
+  int load_percent;
+  int edge_percent;
   read_c reads[$];
   read_c slot_read[READ_SLOTS];
   beat_expect_t beat_expect[$];
@@ -148,6 +151,8 @@ module brd_eq_core_tb;
   int decisions_checked;
   int data_beats;
   int regular_beats;
+  int pair_refused;
+  int taps_clamped;
   int latency_fir_max;
   int latency_error_max;
   int latency_resolved_max;
@@ -332,6 +337,7 @@ module brd_eq_core_tb;
       for (int tap = 0; tap < N_TAPS; tap++) begin
         if (tap >= MAIN_TAP - 1 && tap <= MAIN_TAP + 1) continue;
         acc[tap] -= (update.gradient[tap] * 16) >>> update.mu;
+        if (acc[tap] > ACC_LIMIT - 1 || acc[tap] < -ACC_LIMIT) taps_clamped++;
         if (acc[tap] > ACC_LIMIT - 1) acc[tap] = ACC_LIMIT - 1;
         if (acc[tap] < -ACC_LIMIT) acc[tap] = -ACC_LIMIT;
       end
@@ -341,6 +347,8 @@ module brd_eq_core_tb;
       if (left >= -ACC_LIMIT && left < ACC_LIMIT && right >= -ACC_LIMIT && right < ACC_LIMIT) begin
         acc[MAIN_TAP-1] = left;
         acc[MAIN_TAP+1] = right;
+      end else begin
+        pair_refused++;
       end
       updates_applied++;
     end
@@ -350,6 +358,7 @@ module brd_eq_core_tb;
   function automatic read_c plan_read(input int index);
     read_c read;
     int kind;
+    bit edge_load;
     read = new();
     read.index = index;
     read.slot = index % READ_SLOTS;
@@ -384,7 +393,7 @@ module brd_eq_core_tb;
     read.params.sm_len = 6'(random_range(SM_LEN_MIN, SM_LEN_MAX));
     read.params.lms_en = random_range(0, 5) != 0;
     read.params.lms_mu = MU_W'(random_range(0, 15));
-    read.params.coef_load = random_range(0, 4) == 0;
+    read.params.coef_load = random_range(0, 99) < load_percent;
     for (int tap = 0; tap < N_TAPS; tap++) begin
       if (random_range(0, 9) == 0) begin
         read.load[tap] = COEF_W'(random_range(-(1 << (COEF_W - 1)), (1 << (COEF_W - 1)) - 1));
@@ -394,8 +403,30 @@ module brd_eq_core_tb;
         read.load[tap] = COEF_W'(random_range(-64, 64));
       end
     end
+    // Now and then a load puts a tap and a neighbour of MAIN_TAP at the edge
+    // of their range, with large steps, so that clamps and the refused
+    // common update are reached
+    edge_load = read.params.coef_load && random_range(0, 99) < edge_percent;
+    if (edge_load) begin
+      int edge_tap;
+      edge_tap = random_range(0, 1) ? MAIN_TAP - 1 : MAIN_TAP + 1;
+      read.load[edge_tap] = random_range(0, 1) ? COEF_W'((1 << (COEF_W - 1)) - 1) :
+          COEF_W'(1 << (COEF_W - 1));
+      for (int tap = 0; tap < N_TAPS; tap++) begin
+        if (tap < MAIN_TAP - 1 || tap > MAIN_TAP + 1) begin
+          if (random_range(0, 1) == 0) begin
+            read.load[tap] = random_range(0, 1) ? COEF_W'((1 << (COEF_W - 1)) - 1) :
+                COEF_W'(1 << (COEF_W - 1));
+          end
+        end
+      end
+      read.params.lms_mu = MU_W'(random_range(0, 2));
+    end
+
     // Samples: the 1100 preamble up to the mark, random bits after it, on
-    // the target channel with noise and now and then a full-scale spike
+    // the target channel with noise and now and then a full-scale spike. A
+    // read with an edge load takes samples of the whole range instead, whose
+    // gradients push outwards as often as inwards.
     read.x = new[SAMPLES_PER_BEAT * read.beats];
     read.y = new[SAMPLES_PER_BEAT * read.beats];
     read.bits = new[SAMPLES_PER_BEAT * read.beats + 2];
@@ -418,6 +449,7 @@ module brd_eq_core_tb;
             40 * ((k >= 1) ? nrz(written[k-1]) : -1) + 20 * ((k >= 2) ? nrz(written[k-2]) : -1));
         value = value * (1 << ADC_W) / 128 + random_range(-noise, noise);
         if (random_range(0, 199) == 0) value = random_range(0, 1) ? 4096 : -4096;
+        if (edge_load) value = random_range(-(1 << (X_W - 1)), (1 << (X_W - 1)) - 1);
         read.x[k] = saturate(value, X_W);
       end
       for (int k = 0; k < SAMPLES_PER_BEAT * read.beats + 2; k++) begin
@@ -681,6 +713,32 @@ module brd_eq_core_tb;
     @(posedge clk);
   endtask
 
+  // Reset with beats in flight, after which the beat stream starts again at
+  // g = 0 with the reset coefficients
+  task automatic reset_in_traffic();
+    rst_n <= 1'b0;
+    interp_fir_valid <= 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    beat_expect.delete();
+    error_expect.delete();
+    readback_expect.delete();
+    mark_due.delete();
+    mark_pending.delete();
+    pending.delete();
+    resolved_cycle.delete();
+    enter_cycle.delete();
+    resolved_count = 0;
+    global_count = 0;
+    last_load_global = 0;
+    carry_load = 0;
+    for (int tap = 0; tap < N_TAPS; tap++) begin
+      acc[tap] = (tap == MAIN_TAP) ? (longint'(1) << (COEF_FRAC + LMS_FRAC)) : 0;
+    end
+    for (int slot = 0; slot < READ_SLOTS; slot++) slot_read[slot] = null;
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
   function automatic bit read_done(input read_c read);
     return read.errors_seen == read.beats;
   endfunction
@@ -699,6 +757,12 @@ module brd_eq_core_tb;
       in_units_params[read.slot] <= read.params;
       in_units_load_coef[read.slot] <= read.load;
       idle();
+      if (index == reset_read) begin
+        for (int beat = 0; beat < read.beats / 2; beat++) issue_beat(read, beat);
+        repeat (random_range(0, 12)) idle();
+        reset_in_traffic();
+        continue;
+      end
       for (int beat = 0; beat < read.beats; beat++) issue_beat(read, beat);
       issue_end(read);
     end
@@ -722,6 +786,7 @@ module brd_eq_core_tb;
              loads_taken);
     $display("%0d DATA beats with a timing error, %0d regular preamble beats, %0d decisions checked",
              data_beats, regular_beats, decisions_checked);
+    $display("%0d clamped taps and %0d refused common updates", taps_clamped, pair_refused);
     $display("LATENCY interp_fir_valid to ted_nco_valid %0d, to lms_nco_resolved %0d",
              latency_error_max, latency_resolved_max);
     if (failures == 0) $display("TEST PASSED");
@@ -735,6 +800,9 @@ module brd_eq_core_tb;
     if (!$value$plusargs("FRONT=%d", front_latency)) front_latency = 7;
     if (!$value$plusargs("IDLE=%d", idle_percent)) idle_percent = 20;
     if (!$value$plusargs("STALL=%d", stall_percent)) stall_percent = 20;
+    if (!$value$plusargs("RESET_READ=%d", reset_read)) reset_read = -1;
+    if (!$value$plusargs("LOAD=%d", load_percent)) load_percent = 20;
+    if (!$value$plusargs("EDGE=%d", edge_percent)) edge_percent = 33;
     void'($urandom(seed));
     cycle = 0;
     failures = 0;
