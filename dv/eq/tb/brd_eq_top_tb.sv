@@ -7,7 +7,6 @@ module brd_eq_top_tb;
   localparam int HALF_PERIOD = 5;
   localparam int RESET_CYCLES = 6;
   localparam int APB_WAIT_LIMIT = 16;
-  localparam int MISMATCH_LIMIT = 20;
   localparam int PROTOCOL_REPORT_LIMIT = 30;
   localparam int READS_AHEAD = 4;
   localparam longint GAP_LIMIT = 4000;
@@ -75,6 +74,7 @@ module brd_eq_top_tb;
   int idle_pct;
   int stall_pct;
   int read_override;
+  int mismatch_limit;
   real pw50;
   real snr_db;
   real jitter_share;
@@ -527,7 +527,7 @@ module brd_eq_top_tb;
             out_beat = 0;
           end
         end
-        if (mismatches >= MISMATCH_LIMIT) test_fail("output mismatches");
+        if (mismatches >= mismatch_limit) test_fail("output mismatches");
       end
 
       // Accepted input beat
@@ -868,6 +868,7 @@ module brd_eq_top_tb;
     if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = -1;
     if (!$value$plusargs("READS=%d", read_override)) read_override = 0;
     quiet = $test$plusargs("quiet");
+    if (!$value$plusargs("MISMATCH_LIMIT=%d", mismatch_limit)) mismatch_limit = 20;
     if (!$value$plusargs("SNR=%d", snr_centi_db)) snr_centi_db = DEFAULT_SNR;
     if (!$value$plusargs("PW50=%d", pw50_centi)) pw50_centi = DEFAULT_PW50;
     snr_db = real'(snr_centi_db) / 100.0;
