@@ -204,37 +204,49 @@ module brd_eq_lms
 
   // Load at the first formed beat of a read
   // A read without a formed beat leaves its load to the next formed beat,
-  // and a later read's own load replaces it.
+  // and a later read's own load replaces it. Each slot's load is prepared a
+  // cycle ahead, so only the select by read lies in front of the FIR's
+  // multipliers. A slot's registers are written when its read starts, many
+  // cycles before its first beat reaches the FIR.
   logic interp_fir_formed;
   logic interp_fir_empty_read;
   logic [READ_ID_W-1:0] interp_fir_read;
   logic load;
   logic [N_TAPS-1:0][COEF_W-1:0] load_coef;
   logic carry_q;
+  logic carry_next;
   logic [N_TAPS-1:0][COEF_W-1:0] carry_coef_q;
+  logic [N_TAPS-1:0][COEF_W-1:0] carry_coef_next;
+  logic [READ_SLOTS-1:0] slot_load_q;
+  logic [READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] slot_coef_q;
 
   assign interp_fir_read = interp_fir_beat.read;
   assign interp_fir_formed = interp_fir_valid && !interp_fir_beat.end_token;
   assign interp_fir_empty_read = interp_fir_valid && interp_fir_beat.end_token &&
       interp_fir_beat.beat == '0 && in_units_params[interp_fir_read].coef_load;
-  assign load = interp_fir_formed && interp_fir_beat.first &&
-      (in_units_params[interp_fir_read].coef_load || carry_q);
-  assign load_coef = in_units_params[interp_fir_read].coef_load ?
-      in_units_load_coef[interp_fir_read] : carry_coef_q;
+  assign load = interp_fir_formed && interp_fir_beat.first && slot_load_q[interp_fir_read];
+  assign load_coef = slot_coef_q[interp_fir_read];
+  assign carry_next = interp_fir_empty_read || (carry_q && !load);
+  assign carry_coef_next = interp_fir_empty_read ? in_units_load_coef[interp_fir_read] :
+      carry_coef_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_q <= 1'b0;
-    end else if (interp_fir_empty_read) begin
-      carry_q <= 1'b1;
-    end else if (load) begin
-      carry_q <= 1'b0;
+      slot_load_q <= '0;
+    end else begin
+      carry_q <= carry_next;
+      for (int slot = 0; slot < READ_SLOTS; slot++) begin
+        slot_load_q[slot] <= in_units_params[slot].coef_load || carry_next;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (interp_fir_empty_read) begin
-      carry_coef_q <= in_units_load_coef[interp_fir_read];
+    carry_coef_q <= carry_coef_next;
+    for (int slot = 0; slot < READ_SLOTS; slot++) begin
+      slot_coef_q[slot] <= in_units_params[slot].coef_load ? in_units_load_coef[slot] :
+          carry_coef_next;
     end
   end
 

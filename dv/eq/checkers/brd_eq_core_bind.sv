@@ -4,6 +4,8 @@ bind brd_eq_core brd_eq_core_checker #(
 ) u_brd_eq_core_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .in_units_params  (in_units_params),
+    .in_units_load_coef(in_units_load_coef),
     .interp_fir_valid (interp_fir_valid),
     .interp_fir_beat  (interp_fir_beat),
     .sync_units_valid (sync_units_valid),

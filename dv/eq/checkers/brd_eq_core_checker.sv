@@ -9,6 +9,8 @@ module brd_eq_core_checker
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
+    input brd_eq_params_t [READ_SLOTS-1:0]         in_units_params,
+    input logic         [READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] in_units_load_coef,
     input logic                                    interp_fir_valid,
     input brd_eq_beat_t                            interp_fir_beat,
     input logic                                    sync_units_valid,
@@ -133,6 +135,33 @@ module brd_eq_core_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !$past(lms_load) |-> $stable(neighbour_difference))
   else $error("the neighbours of tap %0d moved apart without a load", MAIN_TAP);
+
+  // The load of a slot is prepared a cycle ahead, so the slot's registers
+  // must hold still in the cycle before its read's first beat
+  logic [READ_SLOTS-1:0] previous_load_q;
+  logic [READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] previous_coef_q;
+  logic [READ_SLOTS-1:0] slot_steady;
+  logic [READ_ID_W-1:0] entering_read;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < READ_SLOTS; slot++) begin
+      previous_load_q[slot] <= in_units_params[slot].coef_load;
+    end
+    previous_coef_q <= in_units_load_coef;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < READ_SLOTS; slot++) begin
+      slot_steady[slot] = previous_load_q[slot] == in_units_params[slot].coef_load &&
+          previous_coef_q[slot] == in_units_load_coef[slot];
+    end
+  end
+
+  assign entering_read = interp_fir_beat.read;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interp_fir_formed && interp_fir_beat.first |-> slot_steady[entering_read])
+  else $error("slot %0d changed its load in the cycle before its first beat", entering_read);
 
   // Formed beats arrive with consecutive global numbers
   assert property (@(posedge clk) disable iff (!rst_n)
