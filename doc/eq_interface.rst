@@ -189,7 +189,7 @@ The samples are on target when the tone is sampled 45 degrees from its peaks, wh
 Timing loop
 ~~~~~~~~~~~
 
-The loop runs in beats. Its state is the integrator F, with I_FRAC fraction bits, and the position P. T(m) = F(m) >> (I_FRAC - P_FRAC). At the start of a read F(0) = FREQ_INIT * 2^(I_FRAC - P_FRAC) and P(0) = S * 2^P_FRAC. The step into beat m >= 1 uses the timing error of beat m - D_T, u = -TE(m - D_T), or u = 0 when m < D_T, with the gains (KP, KI) of that beat's mode, KP_ACQ and KI_ACQ for an ACQ beat and KP_TRK and KI_TRK for a SYNC or DATA beat::
+The loop runs in beats. Its state is the integrator F, with I_FRAC fraction bits, and the position P. T(m) = F(m) >> (I_FRAC - P_FRAC). At the start of a read F(0) = FREQ_INIT * 2^(I_FRAC - P_FRAC) and P(0) = S * 2^P_FRAC. The step into beat m >= 1 uses the timing error of beat m - D_T, u = -TE(m - D_T), or u = 0 when m < D_T, with the gains (KP, KI) of the mode of beat m - D_T, the beat whose error it is: KP_ACQ and KI_ACQ when beat m - D_T is an ACQ beat, and KP_TRK and KI_TRK otherwise::
 
     prop  = clamp((u * 2^8) >> KP, -2^19, 2^19 - 1)     or 0 when KP = 31
     step  = (u * 2^8) >> KI                              or 0 when KI = 31

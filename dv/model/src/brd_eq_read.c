@@ -456,9 +456,9 @@ int brd_eq_run(const brd_eq_cfg_t *cfg, const brd_eq_params_t *params, brd_eq_li
     double period;
     int j;
 
-    /* Loop step into beat m */
+    /* Loop step into beat m, with the gains of the error's own beat */
     if (m > 0) {
-      int acq = mode == BRD_EQ_MODE_ACQ;
+      int acq = m >= BRD_EQ_D_T && beat_mode(&run, m - BRD_EQ_D_T) == BRD_EQ_MODE_ACQ;
       int kp = acq ? params->kp_acq : params->kp_trk;
       int ki = acq ? params->ki_acq : params->ki_trk;
       double u = (mode != BRD_EQ_MODE_ZPS && m >= BRD_EQ_D_T) ? -read->timing_error[m - BRD_EQ_D_T] : 0.0;
