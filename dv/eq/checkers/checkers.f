@@ -2,3 +2,7 @@
 dv/eq/checkers/brd_eq_port_checker.sv
 dv/eq/checkers/brd_eq_core_checker.sv
 dv/eq/checkers/brd_eq_core_bind.sv
+dv/eq/checkers/brd_eq_in_checker.sv
+dv/eq/checkers/brd_eq_in_bind.sv
+dv/eq/checkers/brd_eq_nco_checker.sv
+dv/eq/checkers/brd_eq_nco_bind.sv
