@@ -12,6 +12,7 @@ int cover_offset;
 int cover_end_position;
 int cover_carried;
 int cover_period;
+int cover_phase;
 bit cover_output_stalled;
 bit cover_input_throttled;
 bit cover_input_idle;
@@ -52,6 +53,11 @@ covergroup period_group;
     bins high = {[1050674 : FREQ_MAX - 1]};
     bins highest = {FREQ_MAX};
   }
+endgroup
+
+// Start phase that the zero-phase start measured, an eighth of a bit a bin
+covergroup phase_group;
+  phase: coverpoint cover_phase {bins eighth[8] = {[-512 : 511]};}
 endgroup
 
 covergroup load_group;
@@ -114,6 +120,7 @@ outcome_group outcome_cover = new();
 mark_group mark_cover = new();
 end_group end_cover = new();
 period_group period_cover = new();
+phase_group phase_cover = new();
 load_group load_cover = new();
 register_group register_cover = new();
 clear_group clear_cover = new();
@@ -137,6 +144,11 @@ function automatic void cover_sector(input brd_eq_tb_sector sector);
   period_cover.sample();
   cover_overlap = started.size() > 1;
   if (cover_overlap) backpressure_cover.sample();
+endfunction
+
+function automatic void cover_phase_word(input logic [31:0] word);
+  cover_phase = sign_extend(word & 32'hFFF, 12);
+  phase_cover.sample();
 endfunction
 
 function automatic void cover_load(input load_event_t event_kind);

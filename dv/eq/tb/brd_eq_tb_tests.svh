@@ -159,6 +159,7 @@ task automatic test_phases();
     send_channel("phase", channel);
     wait_done();
     apb_read(REG_ZPS_PHASE, value);
+    cover_phase_word(value);
     $display("read %0d gate %0d: ZPS phase %0d delta %0d", i, channel.gate,
              sign_extend(value & 32'hFFF, 12), sign_extend(value >> 16, 12));
   end
