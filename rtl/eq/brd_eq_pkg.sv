@@ -4,11 +4,9 @@ package brd_eq_pkg;
   localparam int SAMPLES_PER_BEAT = 8;
   localparam int TAG_W = 16;
 
-  // Interpolation
-  localparam int PHASES = 32;
+  // Interpolation, 2^PHASE_W phases a sample
   localparam int PHASE_W = 5;
   localparam int H_W = 9;
-  localparam int H_SHIFT = 7;
 
   // Positions and the loop
   localparam int P_FRAC = 20;
