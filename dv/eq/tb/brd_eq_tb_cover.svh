@@ -57,7 +57,16 @@ endgroup
 
 // Start phase that the zero-phase start measured, an eighth of a bit a bin
 covergroup phase_group;
-  phase: coverpoint cover_phase {bins eighth[8] = {[-512 : 511]};}
+  phase: coverpoint cover_phase {
+    bins eighth_0 = {[-512 : -385]};
+    bins eighth_1 = {[-384 : -257]};
+    bins eighth_2 = {[-256 : -129]};
+    bins eighth_3 = {[-128 : -1]};
+    bins eighth_4 = {[0 : 127]};
+    bins eighth_5 = {[128 : 255]};
+    bins eighth_6 = {[256 : 383]};
+    bins eighth_7 = {[384 : 511]};
+  }
 endgroup
 
 covergroup load_group;
