@@ -55,10 +55,13 @@ module brd_eq_nco
   localparam int SCALED_W = U_W + 8;
   localparam int PROP_W = 20;
   localparam int CORR_W = PERIOD_W + 1;
-  localparam int STEP_SUM_W = SCALED_W + 1;
+  localparam int STEP_SUM_W = FREQ_W + 3;
   localparam int FREQ_SUM_W = STEP_SUM_W + 1;
+  localparam int STEP_LIMIT_LOG2 = 26;
   localparam logic [FREQ_W-1:0] FREQ_MIN = {PERIOD_MIN, FREQ_SHIFT'(0)};
   localparam logic [FREQ_W-1:0] FREQ_MAX = {PERIOD_MAX, FREQ_SHIFT'(0)};
+  localparam logic signed [STEP_SUM_W-1:0] JUMP_HIGH_NONE = -$signed(STEP_SUM_W'(FREQ_MAX)) - 1;
+  localparam logic signed [STEP_SUM_W-1:0] JUMP_LOW_NONE = -$signed(STEP_SUM_W'(FREQ_MIN));
 
   // Queues
   localparam int FIFO_DEPTH = 8;
@@ -154,7 +157,13 @@ module brd_eq_nco
   logic [BEAT_W-1:0] queue_push_beat;
   logic zps_held;
   logic signed [FREQ_W-1:0] zps_jump_freq;
+  logic signed [STEP_SUM_W-1:0] zps_jump_high;
+  logic signed [STEP_SUM_W-1:0] zps_jump_low;
   logic signed [PERIOD_W-1:0] zps_jump_phase;
+  logic ted_valid_r;
+  logic [READ_ID_W-1:0] ted_read_r;
+  logic [BEAT_W-1:0] ted_beat_r;
+  logic signed [TE_W-1:0] ted_error_r;
 
   // Loop pipeline
   logic loop_valid_l1;
@@ -162,10 +171,14 @@ module brd_eq_nco
   logic signed [SCALED_W-1:0] loop_prop_l1;
   logic signed [SCALED_W-1:0] loop_step_l1;
   logic signed [FREQ_W-1:0] loop_jump_freq_l1;
+  logic signed [STEP_SUM_W-1:0] loop_jump_high_l1;
+  logic signed [STEP_SUM_W-1:0] loop_jump_low_l1;
   logic signed [PERIOD_W-1:0] loop_jump_phase_l1;
   logic loop_valid_l2;
   beat_flags_t loop_flags_l2;
-  logic signed [STEP_SUM_W-1:0] loop_step_l2;
+  logic [FREQ_W-1:0] loop_step_l2;
+  logic signed [STEP_SUM_W-1:0] loop_step_high_l2;
+  logic signed [STEP_SUM_W-1:0] loop_step_low_l2;
   logic signed [CORR_W-1:0] loop_corr_l2;
   logic loop_valid_l3;
   beat_flags_t loop_flags_l3;
@@ -358,11 +371,27 @@ module brd_eq_nco
   end
 
   // Error queue
-  // Errors are stored negated, as the loop input u. Only the next error of
-  // the loop's own read is taken, so a late error of the read before never
-  // enters.
-  assign queue_push = ted_nco_valid && loop_state == LOOP_RUN && ted_nco_read == loop_read &&
-      ted_nco_beat == queue_push_beat;
+  // Errors are registered at the port and stored negated, as the loop input
+  // u. Only the next error of the loop's own read is taken, so a late error
+  // of the read before never enters.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid_r <= 1'b0;
+    end else begin
+      ted_valid_r <= ted_nco_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ted_nco_valid) begin
+      ted_read_r  <= ted_nco_read;
+      ted_beat_r  <= ted_nco_beat;
+      ted_error_r <= ted_nco_error;
+    end
+  end
+
+  assign queue_push = ted_valid_r && loop_state == LOOP_RUN && ted_read_r == loop_read &&
+      ted_beat_r == queue_push_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,7 +415,7 @@ module brd_eq_nco
 
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue_entries[queue_wr_ptr] <= -U_W'(ted_nco_error);
+      queue_entries[queue_wr_ptr] <= -U_W'(ted_error_r);
     end
   end
 
@@ -407,6 +436,8 @@ module brd_eq_nco
   always_ff @(posedge clk) begin
     if (zps_capture) begin
       zps_jump_freq  <= zps_nco_freq;
+      zps_jump_high  <= STEP_SUM_W'(zps_nco_freq) - $signed(STEP_SUM_W'(FREQ_MAX)) - STEP_SUM_W'(1);
+      zps_jump_low   <= STEP_SUM_W'(zps_nco_freq) - $signed(STEP_SUM_W'(FREQ_MIN));
       zps_jump_phase <= zps_nco_phase;
     end
   end
@@ -475,6 +506,8 @@ module brd_eq_nco
         loop_step_l1 <= scaled >>> ki;
       end
       loop_jump_freq_l1 <= jump_needed ? zps_jump_freq : '0;
+      loop_jump_high_l1 <= jump_needed ? zps_jump_high : JUMP_HIGH_NONE;
+      loop_jump_low_l1 <= jump_needed ? zps_jump_low : JUMP_LOW_NONE;
       loop_jump_phase_l1 <= jump_needed ? zps_jump_phase : '0;
       loop_flags_l1 <= '{
           first: m == '0,
@@ -486,18 +519,31 @@ module brd_eq_nco
     end
   end
 
-  // L2: proportional clamp, jump terms
+  // L2: clamps, jump terms
+  // A step of 2^26 or more leaves the F range from anywhere in it, so the
+  // integral step is clamped there to shorten the integrator's add. The step
+  // is also summed with the jump less F_MAX + 1 and less F_MIN, which gives
+  // the integrator its clamp decision from two adds beside its own.
   always_ff @(posedge clk) begin
     if (loop_valid_l1) begin
       logic signed [PROP_W-1:0] prop;
-      if (loop_prop_l1 < -SCALED_W'(PROP_LIMIT)) begin
-        prop = PROP_W'(-PROP_LIMIT);
-      end else if (loop_prop_l1 >= SCALED_W'(PROP_LIMIT)) begin
-        prop = PROP_W'(PROP_LIMIT - 1);
+      logic signed [STEP_SUM_W-1:0] step;
+      if (loop_prop_l1[SCALED_W-1:PROP_W-1] !=
+          {(SCALED_W - PROP_W + 1){loop_prop_l1[SCALED_W-1]}}) begin
+        prop = loop_prop_l1[SCALED_W-1] ? PROP_W'(-PROP_LIMIT) : PROP_W'(PROP_LIMIT - 1);
       end else begin
         prop = PROP_W'(loop_prop_l1);
       end
-      loop_step_l2  <= STEP_SUM_W'(loop_step_l1) + STEP_SUM_W'(loop_jump_freq_l1);
+      if (loop_step_l1[SCALED_W-1:STEP_LIMIT_LOG2] !=
+          {(SCALED_W - STEP_LIMIT_LOG2){loop_step_l1[SCALED_W-1]}}) begin
+        step = loop_step_l1[SCALED_W-1] ? -STEP_SUM_W'(1 << STEP_LIMIT_LOG2) :
+            STEP_SUM_W'((1 << STEP_LIMIT_LOG2) - 1);
+      end else begin
+        step = STEP_SUM_W'(loop_step_l1);
+      end
+      loop_step_l2 <= FREQ_W'(step + STEP_SUM_W'(loop_jump_freq_l1));
+      loop_step_high_l2 <= step + loop_jump_high_l1;
+      loop_step_low_l2 <= step + loop_jump_low_l1;
       loop_corr_l2  <= CORR_W'(prop) + CORR_W'(loop_jump_phase_l1);
       loop_flags_l2 <= loop_flags_l1;
     end
@@ -508,14 +554,18 @@ module brd_eq_nco
     if (loop_state == LOOP_SETUP) begin
       loop_freq <= {setup_params.freq_init, FREQ_SHIFT'(0)};
     end else if (loop_valid_l2) begin
-      logic signed [FREQ_SUM_W-1:0] freq_sum;
-      freq_sum = $signed(FREQ_SUM_W'(loop_freq)) + FREQ_SUM_W'(loop_step_l2);
-      if (freq_sum < $signed(FREQ_SUM_W'(FREQ_MIN))) begin
+      logic [FREQ_W-1:0] freq_sum;
+      logic signed [FREQ_SUM_W-1:0] above_max;
+      logic signed [FREQ_SUM_W-1:0] from_min;
+      freq_sum = loop_freq + loop_step_l2;
+      above_max = $signed(FREQ_SUM_W'(loop_freq)) + FREQ_SUM_W'(loop_step_high_l2);
+      from_min = $signed(FREQ_SUM_W'(loop_freq)) + FREQ_SUM_W'(loop_step_low_l2);
+      if (from_min < 0) begin
         loop_freq <= FREQ_MIN;
-      end else if (freq_sum > $signed(FREQ_SUM_W'(FREQ_MAX))) begin
+      end else if (above_max >= 0) begin
         loop_freq <= FREQ_MAX;
       end else begin
-        loop_freq <= FREQ_W'(freq_sum);
+        loop_freq <= freq_sum;
       end
     end
   end

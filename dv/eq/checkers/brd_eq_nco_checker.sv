@@ -38,6 +38,9 @@ module brd_eq_nco_checker
     input logic signed [   TE_W:0]     queue_head,
     input logic [       $clog2(D_T):0] queue_count,
     input logic                        queue_push,
+    input logic                        ted_valid_r,
+    input logic [       READ_ID_W-1:0] ted_read_r,
+    input logic [          BEAT_W-1:0] ted_beat_r,
     input logic                        queue_pop,
     input logic signed [     FREQ_W-1:0] zps_jump_freq,
     input logic signed [   PERIOD_W-1:0] zps_jump_phase,
@@ -118,9 +121,9 @@ module brd_eq_nco_checker
   else $error("error pushed into a full queue");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ted_nco_valid && loop_run && ted_nco_read == loop_read && !issue_end &&
-      te_seen[loop_read].exists(int'(ted_nco_beat) - 1) |-> queue_push)
-  else $error("error of beat %0d of the loop's read dropped", ted_nco_beat);
+      ted_valid_r && loop_run && ted_read_r == loop_read && !issue_end &&
+      te_seen[loop_read].exists(int'(ted_beat_r) - 1) |-> queue_push)
+  else $error("error of beat %0d of the loop's read dropped", ted_beat_r);
 
   // ZPS jump of the loop's own read
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,8 +18,6 @@ module brd_eq_nco_tb;
   localparam int HALF_PERIOD = 5;
   localparam int RESET_CYCLES = 4;
   localparam int REPORT_LIMIT = 20;
-  localparam int TED_LATENCY = 12;
-  localparam int LMS_LATENCY = 14;
   localparam int ZPS_LATENCY = 24;
   localparam int RELEASE_LATENCY = 30;
   localparam int MODEL_BEATS_MAX = 6000;
@@ -180,6 +178,8 @@ module brd_eq_nco_tb;
   int read_total;
   int input_idle_percent;
   int credit_drop_percent;
+  int ted_latency;
+  int lms_latency;
   int failures;
   longint cycle;
   logic throughput;
@@ -313,7 +313,7 @@ module brd_eq_nco_tb;
         int x;
         p = pos + lane * period;
         n = int'(p >>> P_FRAC);
-        phase = int'((p >>> (P_FRAC - PHASE_W)) & (PHASES - 1));
+        phase = int'((p >>> (P_FRAC - PHASE_W)) & ((1 << PHASE_W) - 1));
         acc = 0;
         for (int tap = 0; tap < INTERP_TAPS; tap++) begin
           acc += int'(INTERP_H[interp_set(INTERP_TAPS)][phase][tap]) *
@@ -522,9 +522,10 @@ module brd_eq_nco_tb;
           end
 
           // Feedback of a formed beat
-          ted_queue.push_back('{cycle + TED_LATENCY + $urandom_range(0, 2), interp_fir_beat.read,
+          ted_queue.push_back('{cycle + ted_latency + (throughput ? 0 : $urandom_range(0, 2)),
+                                interp_fir_beat.read,
                                 interp_fir_beat.beat, te_value(serial, interp_fir_beat.beat)});
-          lms_queue.push_back('{cycle + LMS_LATENCY, 0, 0, 0});
+          lms_queue.push_back('{cycle + lms_latency, 0, 0, 0});
           if (interp_fir_beat.beat == reads[serial].params.zps_start +
               (1 << reads[serial].params.zps_gap_log2) + reads[serial].params.zps_beats - 1) begin
             zps_queue.push_back('{cycle + ZPS_LATENCY, interp_fir_beat.read, serial, 0});
@@ -615,6 +616,8 @@ module brd_eq_nco_tb;
     if (!$value$plusargs("READS=%d", read_total)) read_total = 40;
     if (!$value$plusargs("IDLE=%d", input_idle_percent)) input_idle_percent = 20;
     if (!$value$plusargs("DROP=%d", credit_drop_percent)) credit_drop_percent = 20;
+    if (!$value$plusargs("TED_LATENCY=%d", ted_latency)) ted_latency = 12;
+    if (!$value$plusargs("LMS_LATENCY=%d", lms_latency)) lms_latency = 14;
     throughput = test_name == "fast" || test_name == "slow";
     throughput_freq = (test_name == "fast") ? 1050673 : 1046478;
     if (throughput) read_total = THROUGHPUT_READS;
