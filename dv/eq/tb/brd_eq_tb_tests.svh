@@ -147,15 +147,15 @@ task automatic test_events();
 endtask
 
 // Reads from initial phases across a bit period. The channel draws the
-// phase from its seed, so eight seeds and gates spread it.
+// phase from its seed, so sixteen seeds and gates spread it.
 task automatic test_phases();
   channel_t channel;
   logic [31:0] value;
   start_run(10, 10);
   load_mmse();
-  for (int i = 0; i < 8; i++) begin
+  for (int i = 0; i < 16; i++) begin
     channel = cut_channel(SMALL ? 0 : PROBE_BEATS + 80);
-    channel.gate = 32 * i + int'(test_rng.below(32));
+    channel.gate = 16 * i + int'(test_rng.below(16));
     send_channel("phase", channel);
     wait_done();
     apb_read(REG_ZPS_PHASE, value);
