@@ -9,6 +9,8 @@ module brd_eq_nco_tb;
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
   /* verilator lint_off UNUSEDSIGNAL */
+  // Monitors keep their bookkeeping in blocking assignments
+  /* verilator lint_off BLKSEQ */
 
   localparam int ADC_W = CFG_ADC_W;
   localparam int N_TAPS = CFG_N_TAPS;
@@ -179,6 +181,9 @@ module brd_eq_nco_tb;
   int input_idle_percent;
   int credit_drop_percent;
   int ted_latency;
+  logic reset_test;
+  int reset_beat;
+  int slot_base;
   int lms_latency;
   int failures;
   longint cycle;
@@ -398,6 +403,30 @@ module brd_eq_nco_tb;
   endfunction
 
   // Input driver
+  // Reset in the middle of a read: every read not yet through is dropped,
+  // and the next read starts from slot 0 with beat count 0.
+  task automatic reset_in_traffic(input int serial);
+    $display("reset in read %0d at cycle %0d", serial, cycle);
+    s_axis_tvalid <= 1'b0;
+    rst_n <= 1'b0;
+    @(negedge clk);
+    for (int older = 0; older <= serial; older++) begin
+      if (expected[older].size() != 0) begin
+        expected[older].delete();
+        done_reads++;
+      end
+    end
+    ted_queue.delete();
+    lms_queue.delete();
+    zps_queue.delete();
+    release_queue.delete();
+    global_expected = 0;
+    slot_base = serial + 1;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
   task automatic drive_reads();
     expect_t no_records[$];
     longint no_cycles[$];
@@ -433,6 +462,10 @@ module brd_eq_nco_tb;
         if (beat == 0 && rd.beats > 1) begin
           regs_in_load_pending <= 1'b0;
         end
+        if (reset_test && serial == read_total / 2 && beat == reset_beat % rd.beats) begin
+          reset_in_traffic(serial);
+          break;
+        end
       end
       sent_reads++;
     end
@@ -449,7 +482,7 @@ module brd_eq_nco_tb;
   always @(negedge clk) begin
     if (capture_check) begin
       int slot;
-      slot = capture_serial % READ_SLOTS;
+      slot = (capture_serial - slot_base) % READ_SLOTS;
       if (in_units_params[slot].tag != reads[capture_serial].params.tag ||
           in_units_params[slot].freq_init != reads[capture_serial].params.freq_init ||
           in_units_params[slot].coef_load != reads[capture_serial].load) begin
@@ -467,7 +500,7 @@ module brd_eq_nco_tb;
     if (rst_n && s_axis_tvalid && s_axis_tready && !in_regs_read_open) begin
       int serial;
       serial = offer_serial;
-      slot_serial[serial%READ_SLOTS] = serial;
+      slot_serial[(serial-slot_base)%READ_SLOTS] = serial;
       capture_serial = serial;
       capture_check = 1'b1;
       if (in_regs_load_taken != regs_in_load_pending) begin
@@ -619,6 +652,9 @@ module brd_eq_nco_tb;
     if (!$value$plusargs("TED_LATENCY=%d", ted_latency)) ted_latency = 12;
     if (!$value$plusargs("LMS_LATENCY=%d", lms_latency)) lms_latency = 14;
     throughput = test_name == "fast" || test_name == "slow";
+    reset_test = test_name == "reset";
+    reset_beat = $urandom_range(0, 40);
+    slot_base = 0;
     throughput_freq = (test_name == "fast") ? 1050673 : 1046478;
     if (throughput) read_total = THROUGHPUT_READS;
     s_axis_tvalid = 1'b0;
