@@ -31,8 +31,8 @@ vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and
                                 compares of its keys, and the compares are transitive       and PDR, unbounded
 vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          60 s
                                 the compares
-vnu_key         brd_vnu_sort    a lower key gets a lower rank, and ranks 0 to N_M - 1 are   k-induction, 1 step     115 s
-                                taken
+vnu_key         brd_vnu_sort    the compares of the unit put a lower key at a lower rank,   k-induction, 1 step     516 s
+                                and ranks 0 to N_M - 1 are taken
 vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    k-induction, 2 steps    32 s
                                 their elements, and no element left out ahead of the last
                                 slot
@@ -88,8 +88,8 @@ vnu_compare     rtl/brd_vnu_sort.sv:38          a tie puts the higher element   
                                                 first
 vnu_rank        rtl/brd_vnu_sort.sv:65          the rank adder leaves out its last  count: l_rank_one_more              c_winner_last step 1
                                                 compare
-vnu_key         formal/brd_formal_vnu_sort.sv:  the assumed counting lemmas of the  base: l_key_rank at step 1          c_key_ahead step 1
-                180                             rank adders never apply
+vnu_key         rtl/brd_vnu_sort.sv:38          the compares ignore the lowest bit  base: l_key_rank at step 1          c_key_ahead step 1
+                                                of the values
 vnu_order       rtl/brd_vnu_sort.sv:86          the select gives the neighbour of   base: a_left_out at step 3          c_boundary_tie step 3
                                                 the ranked element
 cnu_gen         rtl/brd_cnu_gen.sv:112          a pair sum wraps instead of         stage: l_stage_pair at step 2       c_pair_wins step 3,
@@ -117,7 +117,7 @@ det_acs_bound   rtl/det/brd_det_acs.sv:43       the first candidate adds its    
                                                 branch metric twice                 3                                   c_widest_spread step 5
 ==============  ==============================  ==================================  ==================================  ==============================
 
-The planted bug of vnu_key is not in the RTL. That proof cuts the rank adders and takes the compares from the lemma of vnu_compare, so no line of brd_vnu_sort is left in its cone: a wrong compare or rank adder breaks a lemma of vnu_compare or vnu_rank, which fail on it, and only makes the assumptions of vnu_key contradictory. Its bug therefore switches off the two counting lemmas of the rank adders that it assumes (a strictly larger set ahead gives a larger rank, one more entry ahead a rank one higher), which shows that the key order rests on them. Each of the two should give the key order alone, so a bug in only one of them would leave the proof standing: a first try that weakened the subset lemma to allow equal ranks gave no answer within 600 s. The cover shows that the lemmas together leave a rank stage with a higher element ahead of a lower one.
+vnu_key checks the compares of brd_vnu_sort itself. Its key order task assumes neither the message of the rank stage nor its compares (the lemmas of vnu_compare's pipeline task), so in the one step of its induction the compare bits of the rank stage are those that the unit computed from the message a cycle before, and the proof checks them against the key order of that message. Only the rank adders are a cut point, kept to the counting lemmas of vnu_rank, and the compares are assumed transitive, which vnu_compare proves. Without that assumption the task gave no answer within seven minutes, and with it the task closed in 127 s on the loaded machine. A compare that is wrong but transitive, such as its deliberate test bug, therefore fails vnu_key itself. A compare that is not transitive fails vnu_compare and may leave the assumptions of vnu_key contradictory. An earlier form of the proof assumed the compare lemma too, so no line of brd_vnu_sort was left in its cone, and its deliberate test bug had to switch off the counting lemmas in the wrapper. The cover shows a rank stage with a higher element ahead of a lower one.
 
 What was wrong
 ~~~~~~~~~~~~~~
@@ -165,9 +165,10 @@ vnu_rank      counting facts of the rank adders for any compares (no      transi
               larger rank, one more entry ahead a rank one higher), and
               that the winner of a tournament over the entries left is
               new and comes before all of them
-vnu_key       a lower key gets a lower rank, and the tournament winners   vnu_compare,         k-induction (1 step)
-              of slots 0 to N_M - 1 have ranks 0 to N_M - 1, one task a   vnu_rank
-              slot, each slot assuming the ones below it
+vnu_key       the compares of the unit put a lower key at a lower rank,   transitive compares  k-induction (1 step)
+              and the tournament winners of slots 0 to N_M - 1 have       (vnu_compare),
+              ranks 0 to N_M - 1, one task a slot, each slot assuming     vnu_rank
+              the ones below it
 vnu_order     the list in (value, element) order, each slot value the     vnu_key, message of  k-induction (2 steps)
               value of its element in the message, and every element      the rank stage
               left out after the last slot
@@ -346,7 +347,7 @@ The retire side of sched_hazard and sched_contract (``formal/brd_formal_retire_m
 
 The retire side rules, as the hazard and bound proofs state them, are: column j of a group is written LAT_LAST_TO_WRITE + j cycles after the group's last column is on ``sched_cmd``; the retire pointer shows each write one cycle later with the command's sequence number, layer and group; and an APP read reaches the RAM LAT_CMD_TO_RAM cycles after its command and sees every write of an earlier cycle. sched_bound starts from any state that the lemmas of sched_hazard allow, under the same rules. sched_hazard leaves the staging flag free in every cycle, so it assumes nothing of brd_out.
 
-The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the lemmas of vnu_compare and vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.
+The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the transitivity of the compares (vnu_compare) and the lemmas of vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.
 
 Every proof but sched_bound and sched_shift starts from reset and sees no later reset (those two start from any state their assumptions allow), so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 

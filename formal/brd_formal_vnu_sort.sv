@@ -43,7 +43,7 @@ module brd_formal_vnu_sort
   localparam bit MESSAGE = 0, COMPARE = 0, TRANSITIVE = 1, COUNT = 0, WINNER = 1;
   localparam bit KEY = 0, TAKEN = 0, LIST = 0;
 `elsif BRD_FORMAL_VNU_KEY_ORDER
-  localparam bit MESSAGE = 1, COMPARE = 1, TRANSITIVE = 1, COUNT = 1, WINNER = 0;
+  localparam bit MESSAGE = 0, COMPARE = 0, TRANSITIVE = 1, COUNT = 1, WINNER = 0;
   localparam bit KEY = 1, TAKEN = 0, LIST = 0;
 `elsif BRD_FORMAL_VNU_TAKEN
   localparam bit MESSAGE = 0, COMPARE = 0, TRANSITIVE = 0, COUNT = 1, WINNER = 1;
