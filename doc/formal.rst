@@ -41,8 +41,9 @@ cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms)
 sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   94 s
                                 symbol is retired, in every iteration, attempt and sector,  unbounded
                                 and no read and write in one APP sub-bank
-sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     278 s
-                                within 134 cycles, not counting staging-busy cycles         from the pulse
+sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 158 cycles     140 s
+                                within 120 cycles, the worst case at this configuration,    from the pulse
+                                not counting staging-busy cycles
 sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   7 s
                 (two copies)    whose extrinsic banks are turned by a constant run alike    unbounded
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  k-induction, 4 steps    7 s
@@ -96,8 +97,8 @@ cnu_gen         rtl/brd_cnu_gen.sv:112          a pair sum wraps instead of     
                                                 saturating                                                              c_saturated step 3
 sched_hazard    rtl/brd_sched.sv:255            the interlock ignores the sequence  base: a_read_after_retire at step   c_layer1_read step 43
                                                 number of the pointer               13
-sched_bound     rtl/brd_sched.sv:254            the interlock waits for one column  check: a_iteration_bound at step    c_layer1_issue step 40
-                                                more than it needs                  135
+sched_bound     rtl/brd_sched.sv:280            the issue holds on every predicted  check: a_iteration_bound at step    c_layer1_issue step 40
+                                                write, whatever its sub-bank        121
 sched_shift     rtl/brd_sched.sv:282            extrinsic bank 0 skips its hold     check: a_shifted at step 1          c_shifted_done step 1
                                                 time
 ingest_order    rtl/brd_in.sv:235               the report carries an inverted tag  base: a_report_tag at step 11       c_early_tlast step 2,
@@ -128,20 +129,20 @@ The covers of sched_hazard and sched_contract added assumptions of their own: ev
 
 The clocked assertions and assumptions of the wrappers (``assume property (@(posedge clk) expr)``) are sampled in the same step as an immediate one in this flow: a clocked assumption on an input holds at the last step of a trace. So the form itself hid no trace here. The one registered assumption, the check of every state in the cycle before in det_acs_bound, constrains only from the next cycle by design, and its base tasks assert every state, so the first state to fail shows.
 
-Three bugs we tried first did not break their property, and the proofs rightly passed them. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound: the iteration still ends within 134 cycles, so the bound has slack for those holds. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound: the spread of the metrics stays within the bound whichever candidate each compare takes, so the proof says nothing about the choice itself. That the compare picks the better candidate is argued in `Detector recursion bound`_, not proved.
+Three bugs we tried first did not break their property, and the proofs rightly passed them. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound while it checked the formula of 134 cycles, which has 14 cycles of slack at this configuration. sched_bound now checks the worst case of 120 cycles (`Iteration bound`_), on which that fault fails, and it is the proof's deliberate test bug. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound: the spread of the metrics stays within the bound whichever candidate each compare takes, so the proof says nothing about the choice itself. That the compare picks the better candidate is argued in `Detector recursion bound`_, not proved.
 
 What is proved and what is argued
 ---------------------------------
 
 Proved by the solver, each with a reached cover and a planted bug that fails it:
 
-* The decoder proofs of the table above, at the formal configuration only (Z = 4, P = 2, NB_COLS = 4, N_M = 4, W_M = 6, the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``), each on its own units with free neighbours kept to the rules of `Assumptions and cut points`_. All are unbounded except sched_bound, which is bounded at 172 cycles from the pulse and so covers the whole iteration bound of 134 cycles.
+* The decoder proofs of the table above, at the formal configuration only (Z = 4, P = 2, NB_COLS = 4, N_M = 4, W_M = 6, the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``), each on its own units with free neighbours kept to the rules of `Assumptions and cut points`_. All are unbounded except sched_bound, which is bounded at 158 cycles from the pulse and so covers the whole worst case of 120 cycles.
 * det_acs_bound on brd_det_acs at the word lengths of ``brd_det_pkg``, which is the unit's only size, in both directions of the recursion and unbounded.
 
 Argued, not proved:
 
 * Every decoder property at any configuration other than the formal one. The simulations at the other configurations check the same rules as assertions of the bound checkers (`Simulation counterparts`_).
-* The iteration bound formula at other configurations, the sector latency bound as a whole (its parts are proved, their composition in `Sector latency`_ is ours), and the step of the iteration bound beyond its 172 cycles (a staging hold longer than DRAIN + 3 cycles, see `Iteration bound`_).
+* The iteration bound formula at other configurations, the sector latency bound as a whole (its parts are proved, their composition in `Sector latency`_ is ours), and the step of the iteration bound beyond its 158 cycles (a staging hold longer than DRAIN + 3 cycles, see `Iteration bound`_).
 * The retire side of the brd_sched proofs, which is a model of brd_mem, brd_vnu and brd_cnu (`Assumptions and cut points`_), and the contract of vnu_list with its neighbours.
 * The step from the sort order to ``vnu_cnu_list``, the row accumulator of the check node, the V2C and APP datapath values, and the reset rules of :doc:`interface`.
 * That each compare of the detector recursion picks the better candidate, which follows from det_acs_bound by the argument of `Detector recursion bound`_.
@@ -215,9 +216,15 @@ Every iteration ends within
 
 cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
 
-sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles. Its cover task reaches the first command of layer 1 from the start state (step 40), so the assumptions let the iteration run past the drain of layer 0. The end of the iteration, more than 100 cycles out, is too deep for a cover within the limit, but the deliberate test bug shows traces of 135 cycles under the same assumptions.
+sched_bound proves a tighter bound at the formal configuration, its worst case. There a layer issues its GROUPS * NB_COLS = 8 commands in far fewer cycles than the round trip of 31, so it never meets its own writes, and only the writes of the layer before can hold it. The formula allows both a full drain wait and GROUPS + 1 holds in every layer, but these exclude each other: a layer that waits for the last retire of the layer before finds no write left and issues without a hold. The longest iteration is then the one in which every layer waits for the whole round trip. Its first command issues two cycles after the pulse (one cycle to enter RUN and one more while the head fills after reset), each layer issues for GROUPS * NB_COLS cycles, the first command of a layer follows the last of the layer before by ROUND_TRIP cycles, and the done pulse follows the last issue by DRAIN + 1 cycles:
 
-The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
+    I_max = 2 + NB_ROWS * (GROUPS * NB_COLS - 1) + (NB_ROWS - 1) * ROUND_TRIP + DRAIN + 1
+
+which is 120 cycles at the formal configuration, 14 below I. That no other schedule takes longer is what the proof shows, at this configuration only. With the limit lowered to 119 the check fails at step 120 on a trace of exactly this schedule, so I_max is reached. A unit that holds the issue on every predicted write, whatever its sub-bank, reaches 122 cycles, which I = 134 let pass. It is the proof's deliberate test bug.
+
+The proof runs on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 158 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 158 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles. Its cover task reaches the first command of layer 1 from the start state (step 40), so the assumptions let the iteration run past the drain of layer 0. The end of the iteration, more than 100 cycles out, is too deep for a cover within the limit, but the deliberate test bug shows traces of 121 cycles under the same assumptions.
+
+The formula I holds at the default and the other configurations by the argument above only, and I_max is only defined where a layer issues in less than the round trip, which the wrapper checks at elaboration. At the default a layer issues 570 commands against a round trip of 57 cycles, so it meets its own writes, and how much slack I has there is not known. The brd_sched checker asserts I, with the cycles in which the staging is busy left out, in every simulation at every configuration. So at the formal configuration it would let pass holds that cost up to 14 cycles an iteration, which only sched_bound catches.
 
 Sector order
 ------------
@@ -277,7 +284,7 @@ result offer, the final stop, to its status beat    X=16   out_order ``a_offer_t
 status beat to the release of its buffer            1      out_order ``a_release_after_status``
 ==================================================  =====  ========================================
 
-Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free, 134 cycles at the formal configuration as `Iteration bound`_ gives it. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
+Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free, 134 cycles at the formal configuration as `Iteration bound`_ gives it. sched_bound proves the lower I_max = 120 there, but the composition keeps the formula, so that it reads the same at every configuration. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
 
 brd_term takes a sector one cycle after its result register is empty and the sector is loaded, starts it a cycle later, and offers the result in the cycle of the final stop, so a sector holds brd_term from its take to the next take for at most
 

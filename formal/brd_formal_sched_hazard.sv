@@ -23,8 +23,19 @@ module brd_formal_sched_hazard
   localparam int DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2;
   localparam int ITERATION_BOUND = NB_ROWS * (GROUPS * (NB_COLS + 1) + 1 + DRAIN) - 1;
 
+  // Worst iteration where a layer issues in less than the round trip, so
+  // that it never meets its own writes: the head fills in two cycles, and
+  // every later layer waits the whole round trip after the last issue of
+  // the layer before and then issues without a hold.
+  localparam int LAYER_ISSUE = GROUPS * NB_COLS;
+  localparam int ITERATION_WORST = 2 + NB_ROWS * (LAYER_ISSUE - 1) + (NB_ROWS - 1) * ROUND_TRIP +
+      DRAIN + 1;
+
   if (LAT_CMD_TO_RAM != 1) begin : gen_bad_latency
     $error("brd_formal_sched_hazard: built for LAT_CMD_TO_RAM = 1");
+  end
+  if (LAYER_ISSUE >= ROUND_TRIP) begin : gen_bad_layer
+    $error("brd_formal_sched_hazard: a layer must issue in less than the round trip");
   end
 
   // Reset in the first cycle only. The bound starts without a reset, at an
@@ -552,7 +563,8 @@ module brd_formal_sched_hazard
 
   // Cycles from the start or continue pulse, not counting those in which the
   // staging holds the first command of layer 2. That is fewer than the cycles
-  // in which the staging is busy, so the bound also holds for those.
+  // in which the staging is busy, so the bound also holds for those. The
+  // worst case is checked, which is below the formula of the checker.
   localparam int AGE_W = $clog2(ITERATION_BOUND + 2);
 
   logic iteration_open;
@@ -565,14 +577,14 @@ module brd_formal_sched_hazard
     end else if (sched_term_iter_done) begin
       iteration_open <= 1'b0;
     end else if (iteration_open && u_sched.staging_ok &&
-                 iteration_age != AGE_W'(ITERATION_BOUND + 1)) begin
+                 iteration_age != AGE_W'(ITERATION_WORST + 1)) begin
       iteration_age <= iteration_age + AGE_W'(1);
     end
   end
 
   always_comb begin
     a_iteration_bound :
-    assert (first || !iteration_open || int'(iteration_age) <= ITERATION_BOUND);
+    assert (first || !iteration_open || int'(iteration_age) <= ITERATION_WORST);
     c_layer1_issue : cover (!first && sched_cmd_valid && sched_cmd.layer == layer_t'(1));
   end
 

@@ -4,7 +4,7 @@ cover
 
 [options]
 check: mode bmc
-check: depth 172
+check: depth 158
 cover: mode cover
 cover: depth 60
 
