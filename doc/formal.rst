@@ -60,12 +60,13 @@ out_order       brd_out         one status beat per result, in order, after exac
 sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     k-induction, 2 steps,   95 s
                                 done pulse, hard-decision beats and staging wait, in        unbounded
                                 every iteration, attempt and sector
-det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 step,    120 s
-                (both ways)     recursion differ, modulo 2^PM_W, by at most 5 * BM_MAX,     unbounded
-                                below half the range
+det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 and 3    506 s
+                (both ways)     recursion differ, modulo 2^PM_W, by at most 5 * BM_MAX,     steps, unbounded
+                                below half the range, and every compare keeps the
+                                candidate that a compare of the true metrics keeps
 ==============  ==============  ==========================================================  ======================  =========
 
-The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
+The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s. The times of vnu_key, sched_bound and det_acs_bound are those of their present form, each from ``make formal-<name>`` with two processes a run, beside other work at a load of 10 to 20.
 
 With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. We ran ``make formal`` with FORMAL_JOBS=4 in both forms at the same time, on the shared machine at a load of 20 to 30 on its 8 cores. The earlier form passed its 15 proofs in 823 s, and the present one passed all 45 runs in 888 s, so the covers, the planted bugs and the base tasks add about 65 s of wall time on four jobs. In that run the covers took 251 s and the planted runs 135 s of run time in all. The slowest runs were det_acs_bound (686 s, against 308 s with all its tasks at once), sched_bound (646 s) and vnu_key (360 s). In earlier runs at a load of up to 50, vnu_rank, sched_bound and det_acs_bound were undecided at their limits of then (600, 900 and 900 s) and passed in 856 s, 1,146 s and 558 s with longer limits. The model of vnu_rank was the same AIG, bit for bit, as one that had passed in 80 s, so we read those times as load. We raised the limits of vnu_order and cnu_gen to 600 s, of vnu_rank to 900 s and of vnu_key, sched_bound and det_acs_bound to 1,200 s.
 
@@ -114,8 +115,9 @@ out_order       rtl/brd_out.sv:261              the status beat carries an      
                                                                                                                         c_status_never_held step 19
 sched_contract  rtl/brd_sched.sv:409            the iteration ends after its first  base: a_done_in_iteration at step   c_beat step 35
                                                 layer                               46
-det_acs_bound   rtl/det/brd_det_acs.sv:43       the first candidate adds its        base_forward: a_all_states at step  c_widest_gap step 5,
-                                                branch metric twice                 3                                   c_widest_spread step 5
+det_acs_bound   rtl/det/brd_det_acs.sv:46       every compare keeps the worse       select_forward: a_selected at step  c_keep_second step 1,
+                                                candidate                           2                                   c_widest_gap step 5,
+                                                                                                                        c_widest_spread step 5
 ==============  ==============================  ==================================  ==================================  ==============================
 
 vnu_key checks the compares of brd_vnu_sort itself. Its key order task assumes neither the message of the rank stage nor its compares (the lemmas of vnu_compare's pipeline task), so in the one step of its induction the compare bits of the rank stage are those that the unit computed from the message a cycle before, and the proof checks them against the key order of that message. Only the rank adders are a cut point, kept to the counting lemmas of vnu_rank, and the compares are assumed transitive, which vnu_compare proves. Without that assumption the task gave no answer within seven minutes, and with it the task closed in 127 s on the loaded machine. A compare that is wrong but transitive, such as its deliberate test bug, therefore fails vnu_key itself. A compare that is not transitive fails vnu_compare and may leave the assumptions of vnu_key contradictory. An earlier form of the proof assumed the compare lemma too, so no line of brd_vnu_sort was left in its cone, and its deliberate test bug had to switch off the counting lemmas in the wrapper. The cover shows a rank stage with a higher element ahead of a lower one.
@@ -129,7 +131,7 @@ The covers of sched_hazard and sched_contract added assumptions of their own: ev
 
 The clocked assertions and assumptions of the wrappers (``assume property (@(posedge clk) expr)``) are sampled in the same step as an immediate one in this flow: a clocked assumption on an input holds at the last step of a trace. So the form itself hid no trace here. The one registered assumption, the check of every state in the cycle before in det_acs_bound, constrains only from the next cycle by design, and its base tasks assert every state, so the first state to fail shows.
 
-Three bugs we tried first did not break their property, and the proofs rightly passed them. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound while it checked the formula of 134 cycles, which has 14 cycles of slack at this configuration. sched_bound now checks the worst case of 120 cycles (`Iteration bound`_), on which that fault fails, and it is the proof's deliberate test bug. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound: the spread of the metrics stays within the bound whichever candidate each compare takes, so the proof says nothing about the choice itself. That the compare picks the better candidate is argued in `Detector recursion bound`_, not proved.
+Three bugs we tried first did not break the property that their proof checked then. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound while it checked the formula of 134 cycles, which has 14 cycles of slack at this configuration. sched_bound now checks the worst case of 120 cycles (`Iteration bound`_), on which that fault fails, and it is the proof's deliberate test bug. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound while it checked only the bound: the spread of the metrics stays within the bound whichever candidate each compare takes. The proof now also checks the choice itself (`Detector recursion bound`_), and the compare that keeps the worse candidate, which still passes every bound task, is its deliberate test bug.
 
 What is proved and what is argued
 ---------------------------------
@@ -137,7 +139,7 @@ What is proved and what is argued
 Proved by the solver, each with a reached cover and a planted bug that fails it:
 
 * The decoder proofs of the table above, at the formal configuration only (Z = 4, P = 2, NB_COLS = 4, N_M = 4, W_M = 6, the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``), each on its own units with free neighbours kept to the rules of `Assumptions and cut points`_. All are unbounded except sched_bound, which is bounded at 158 cycles from the pulse and so covers the whole worst case of 120 cycles.
-* det_acs_bound on brd_det_acs at the word lengths of ``brd_det_pkg``, which is the unit's only size, in both directions of the recursion and unbounded.
+* det_acs_bound on brd_det_acs at the word lengths of ``brd_det_pkg``, which is the unit's only size, in both directions of the recursion and unbounded: the candidate bound, and the candidate that each compare keeps.
 
 Argued, not proved:
 
@@ -145,7 +147,7 @@ Argued, not proved:
 * The iteration bound formula at other configurations, the sector latency bound as a whole (its parts are proved, their composition in `Sector latency`_ is ours), and the step of the iteration bound beyond its 158 cycles (a staging hold longer than DRAIN + 3 cycles, see `Iteration bound`_).
 * The retire side of the brd_sched proofs, which is a model of brd_mem, brd_vnu and brd_cnu (`Assumptions and cut points`_), and the contract of vnu_list with its neighbours.
 * The step from the sort order to ``vnu_cnu_list``, the row accumulator of the check node, the V2C and APP datapath values, and the reset rules of :doc:`interface`.
-* That each compare of the detector recursion picks the better candidate, which follows from det_acs_bound by the argument of `Detector recursion bound`_.
+* That the metrics of the detector recursion are the true metrics modulo 2^PM_W, which follows from det_acs_bound by the induction of `Detector recursion bound`_ and the trellis argument of :doc:`det_interface`.
 
 Message order and saturation
 ----------------------------
@@ -367,12 +369,16 @@ The bound rests on one lemma. Two states that differ only in state bit i have me
 
 In one piece the induction did not close in 15 minutes with yices or bitwuzla. We therefore split it by state. Task ``forward_s`` (and ``backward_s``) asserts for state s only its four pairs and the candidates of the compares that take s as their first predecessor. It assumes that every state passed in the cycle before, through a register of the wrapper. This is sound because in any trace the first cycle in which some state fails is a counterexample to that state's own task. Each task closes by k-induction at one step with bitwuzla, which closes forward_0 in seconds where yices had not after five minutes. Because cycle 0 is the reset, where nothing is asserted, the one-step base case of these tasks checks nothing, so two bounded tasks (``base_forward`` and ``base_backward``) check every state from reset for 6 cycles. The cover tasks, under the same assumption, reach a compare whose candidates are exactly 1,275 apart and a state 1,020 above state 0, both at step 5.
 
-The proof shows the bound on the wrapped metrics of the RTL. That each compare then picks the truly better candidate follows by induction over the steps, which is argued, not proved by the solver. The metrics start equal and so agree with the true metrics modulo 2^PM_W. While they agree, the wrapped difference of two candidates is congruent to their true difference, and the true difference is at most 1,275 by the trellis argument of :doc:`det_interface` (every state is reached from every other in four bits). Two numbers that are congruent modulo 4,096 and both at most 1,275 in size are equal, so the compare decides as true arithmetic would, and the metrics still agree after the step. A version of the wrapper that carried a reference recursion in true arithmetic and checked the unit against it did not close in ten minutes for a single state. The cover tasks do not reach a compare whose candidates lie on both sides of the wrap, which needs about 14 steps. The unit simulation wraps the metrics many times.
+The bound alone says nothing about which candidate a compare keeps, since the spread stays within it whichever candidate each compare takes. Tasks ``select_forward`` and ``select_backward`` prove the choice. For every compare the wrapper unwraps the metrics of the two predecessors around the first of them (their wrapped difference, read as a signed PM_W-bit number) and adds the two branch metrics at PM_W + 2 bits, where nothing wraps. While the spread lemma holds, that unwrapped difference is the true difference of the two predecessors' metrics, so its sign is the decision of a compare of the true metrics, with a tie kept by the first candidate as in the unit. The tasks assert that after every step each new metric is the candidate that this compare keeps, assuming, as the state tasks do, that every state passed its bounds in the cycle before. With that assumption the check looks at one step only, and it closes by k-induction with yices in under a minute, where bitwuzla gave no answer within three minutes. One step of induction would close it, and the tasks run three so that their base case reaches the first checked step (cycle 2, the first step after the reset). The compare that keeps the worse candidate fails ``select_forward`` there, and passes every bound task.
+
+Together the two properties give the recursion in true arithmetic modulo 2^PM_W, by an induction over the steps that is argued, not proved by the solver. The metrics start equal and so agree with the true metrics modulo 2^PM_W. While they agree, the unwrapped difference of two states one bit apart is congruent to their true difference, and both are at most 4 * BM_MAX = 1,020 in size, the unwrapped one by the lemma and the true one by the trellis argument of :doc:`det_interface` (every state is reached from every other in four bits). Two numbers that are congruent modulo 4,096 and both at most 1,020 in size are equal, so the compare of ``select_forward`` is the compare of the true metrics, and by the proof the unit keeps its candidate, so the metrics still agree after the step. A version of the wrapper that carried a reference recursion in true arithmetic and checked the unit against it did not close in ten minutes for a single state.
+
+The cover tasks reach a compare that keeps the second candidate (step 1), but not one whose candidates lie on both sides of the wrap, which needs at least 17 steps from the reset: the cover took 6.5 minutes to reach step 10 with yices and 3 minutes for step 6 alone with btormc. The induction covers those compares, and in simulation the brd_det_acs checker asserts the same choice on every step while the metrics wrap many times (``c_metric_wrap`` was hit 1,949 times in the run of the engine bench with seed 2).
 
 Simulation counterparts
 -----------------------
 
-The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. The brd_det_acs checker asserts after every start that the candidates of each compare differ by at most 5 * BM_MAX and the state metrics by at most 4 * BM_MAX, both modulo 2^PM_W, and covers a spread of 3 * BM_MAX. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. The brd_det_acs checker asserts after every start that the candidates of each compare differ by at most 5 * BM_MAX and the state metrics by at most 4 * BM_MAX, both modulo 2^PM_W, and that every step keeps the candidate of the unwrapped compare, and covers a spread of 3 * BM_MAX. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
 
 Detector proofs
 ---------------

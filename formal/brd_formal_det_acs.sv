@@ -99,6 +99,43 @@ module brd_formal_det_acs
     end
   end
 
+  // Selection. The wrapper unwraps the metrics around the first predecessor
+  // of each compare and compares the true candidates without wrap. The
+  // unwrapped difference is the true one while the state spread lemma holds,
+  // so under the candidate bound the unit must keep the same candidate.
+  localparam int TRUE_W = PM_W + 2;
+
+  logic [NUM_STATES-1:0][PM_W-1:0] source;
+  logic [NUM_STATES-1:0][1:0][PM_W-1:0] choice;
+  logic [NUM_STATES-1:0] keep_second;
+  logic [NUM_STATES-1:0][PM_W-1:0] selected;
+
+  assign source = start ? '0 : pm;
+
+  always_comb begin
+    logic [PM_W-1:0] spread;
+    logic signed [TRUE_W-1:0] true_gap;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      for (int x = 0; x < 2; x++) begin
+        choice[s][x] = source[predecessor(s, x)] + PM_W'(bm[branch(s, x)]);
+      end
+      spread = source[predecessor(s, 1)] - source[predecessor(s, 0)];
+      true_gap = $signed({{(TRUE_W - PM_W) {spread[PM_W-1]}}, spread}) +
+          $signed({{(TRUE_W - BM_W) {1'b0}}, bm[branch(s, 1)]}) -
+          $signed({{(TRUE_W - BM_W) {1'b0}}, bm[branch(s, 0)]});
+      keep_second[s] = true_gap < 0;
+      selected[s] = keep_second[s] ? choice[s][1] : choice[s][0];
+    end
+  end
+
+  logic step_q = 1'b0;
+  logic [NUM_STATES-1:0][PM_W-1:0] selected_q;
+
+  always_ff @(posedge clk) begin
+    step_q <= step && !first;
+    selected_q <= selected;
+  end
+
   // Every state passed in the cycle before. A proof asserts one state and
   // assumes all of them one cycle earlier, which is sound because the
   // first failure of any state would fail its own proof.
@@ -116,8 +153,14 @@ module brd_formal_det_acs
   always_comb begin
     if (!first) a_all_states : assert (&state_ok);
   end
+`elsif BRD_FORMAL_DET_ACS_SELECT
+  // One task a direction checks every compare. It needs only the bounds of
+  // the cycle before, which the assumption gives, so it is cheap.
+  always_comb begin
+    if (!first && step_q) a_selected : assert (pm == selected_q);
+  end
 `elsif BRD_FORMAL_DET_ACS_COVER
-  // Both bounds are reached
+  // Both bounds are reached, and a compare keeps the second candidate
   logic widest_gap;
   logic widest_spread;
 
@@ -133,6 +176,7 @@ module brd_formal_det_acs
   always_comb begin
     if (!first) c_widest_gap : cover (step && widest_gap);
     if (!first) c_widest_spread : cover (widest_spread);
+    if (!first) c_keep_second : cover (step && !start && (|keep_second));
   end
 `else
   always_comb begin

@@ -1,4 +1,6 @@
 [tasks]
+select_forward select
+select_backward select
 base_forward base
 base_backward base
 forward_0 forward check
@@ -37,6 +39,8 @@ cover_forward cover
 cover_backward cover
 
 [options]
+select: mode prove
+select: depth 3
 base: mode bmc
 base: depth 6
 check: mode prove
@@ -45,11 +49,14 @@ cover: mode cover
 cover: depth 8
 
 [engines]
+select: smtbmc yices
 base: smtbmc bitwuzla
 check: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
+select_forward: read_slang -D BRD_FORMAL_DET_ACS_SELECT rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
+select_backward: read_slang -D BRD_FORMAL_DET_ACS_SELECT -G BACKWARD=1 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
 base_forward: read_slang -D BRD_FORMAL_DET_ACS_ALL rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
 base_backward: read_slang -D BRD_FORMAL_DET_ACS_ALL -G BACKWARD=1 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs
 forward_0: read_slang -G BACKWARD=0 -G STATE=0 rtl/det/brd_det_pkg.sv rtl/det/brd_det_acs.sv formal/brd_formal_det_acs.sv --top brd_formal_det_acs

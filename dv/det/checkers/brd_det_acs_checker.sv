@@ -76,6 +76,27 @@ module brd_det_acs_checker
   a_spread_bound :
   assert property (@(posedge clk) disable iff (checks_off) started |-> spread <= SPREAD_BOUND);
 
+  // Each compare keeps the candidate that a compare of the metrics unwrapped
+  // around its first predecessor keeps, which is exact within the bounds
+  logic [NUM_STATES-1:0][PM_W-1:0] selected;
+
+  always_comb begin
+    logic [PM_W-1:0] source0;
+    logic [PM_W-1:0] source1;
+    int true_gap;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      source0 = start ? '0 : pm[predecessor(s, 0)];
+      source1 = start ? '0 : pm[predecessor(s, 1)];
+      true_gap = wrapped(source1, source0) + int'(bm[branch(s, 1)]) - int'(bm[branch(s, 0)]);
+      selected[s] = (true_gap < 0) ? source1 + PM_W'(bm[branch(s, 1)]) :
+          source0 + PM_W'(bm[branch(s, 0)]);
+    end
+  end
+
+  a_selection :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (started || start) && step |=> pm == $past(selected));
+
   c_spread_high :
   cover property (@(posedge clk) disable iff (checks_off) started && spread >= SPREAD_COVER);
 
