@@ -734,7 +734,7 @@ the input held back by full slots           brd_det_in checker, tvalid without t
                                             ``backpressure_group.input_throttled``                  35,178
 ==========================================  ======================================================  ===========
 
-Every one of the detector's 145 cover points that needs a hit was hit, 122 covergroup bins and 23 cover statements, the bins of the register map and the accesses included. One cover statement of the brd_det_engine checker, a close into sample slot 1 in the cycle of the release pulse of slot 1, is never hit and is waived in ``dv/coverage/det_cover_waivers.txt``, which has the same format as the exclusions. brd_det_in takes a slot again only in the cycle after its release pulse, and the engine releases a slot when the backward pass of its window ends, which starts only after that window has closed. So at the top level no window of that slot is open to close in the cycle of the pulse. The six lines of the engine bench, which plays brd_det_in itself, did not hit it either. A waiver that matches no cover point fails the report, and so does a waived point that is hit.
+Every one of the detector's 145 cover points that needs a hit was hit, 122 covergroup bins and 23 cover statements, the bins of the register map and the accesses included. In that run one cover statement of the brd_det_engine checker, a close into sample slot 1 in the cycle of the release pulse of slot 1, was never hit and was waived. brd_det_in takes a slot again only in the cycle after its release pulse, and the engine releases a slot when the backward pass of its window ends, which starts only after that window has closed. So no window of that slot is open to close in the cycle of the pulse. The statement now covers the reachable event beside it, a window opened in slot 1 in the cycle after slot 1's release pulse, which is the earliest the slicer may take the slot again, and its waiver is gone. In one coverage run of the engine bench, its line with seed 2 (``make coverage-det-run`` on the engine build), the new statement was hit 21 times. ``make coverage`` has not been run in full since, so the figures above are those of the run with the waiver. The report still takes files of cover waivers (COVERAGE_COVER_WAIVERS), in the format of the exclusions, and none is given now. A waiver that matches no cover point fails the report, and so does a waived point that is hit.
 
 The s6_w64_e2 runs alone hit every point of the table, and miss only bins of the register map, which ``regs`` at the default reaches. The stall of the input is counted at brd_det_in, whose checker asserts that the input stalls only while the slot of the beat is still held. ``c_metric_wrap`` looks at state 0 only, which is enough to show the modulo metrics wrapping in use, and ``c_branch_metric_saturated`` counts a metric at BM_MAX, which the saturation of brd_det_bmu gives, and which its saturating arm also shows as a branch point.
 

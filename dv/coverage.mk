@@ -34,7 +34,9 @@ COVERAGE_MIN ?= 90
 # because a rule that matches nothing fails the report
 COVERAGE_EXCLUSIONS ?= $(if $(COVERAGE_CFGS)$(COVERAGE_UNIT_LISTS),dv/coverage/exclusions.txt) \
   $(if $(DET_COVERAGE_BENCHES),dv/coverage/det_exclusions.txt)
-COVERAGE_COVER_WAIVERS ?= $(if $(DET_COVERAGE_BENCHES),dv/coverage/det_cover_waivers.txt)
+# Files of cover points that no run can reach, in the format of the
+# exclusions. No cover point is waived at present.
+COVERAGE_COVER_WAIVERS ?=
 COVERAGE_RTL_DIR ?= rtl
 COVERAGE_BUILD_TIMEOUT ?= 1800
 # Builds run side by side, each compiling on JOBS jobs

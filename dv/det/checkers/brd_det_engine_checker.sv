@@ -310,7 +310,9 @@ module brd_det_engine_checker
       in_engine_close && !in_engine_close_info.last &&
       in_engine_close_info.post_samples < POST_W'(A));
 
+  // The slicer takes a slot again at the earliest in the cycle after its
+  // release pulse, never in the cycle of the pulse
   cover property (@(posedge clk) disable iff (!rst_n)
-      in_engine_close && in_engine_close_slot == 1'b1 && engine_in_release[1]);
+      engine_in_release[1] ##1 (in_engine_open && in_engine_open_slot == 1'b1));
 
 endmodule
