@@ -60,13 +60,13 @@ out_order       brd_out         one status beat per result, in order, after exac
 sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     k-induction, 2 steps,   95 s
                                 done pulse, hard-decision beats and staging wait, in        unbounded
                                 every iteration, attempt and sector
-det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 and 3    506 s
+det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 and 3    296 s
                 (both ways)     recursion differ, modulo 2^PM_W, by at most 5 * BM_MAX,     steps, unbounded
                                 below half the range, and every compare keeps the
                                 candidate that a compare of the true metrics keeps
 ==============  ==============  ==========================================================  ======================  =========
 
-The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s. The times of vnu_key, sched_bound and det_acs_bound are those of their present form, each from ``make formal-<name>`` with two processes a run, beside other work at a load of 10 to 20.
+The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s. The times of vnu_key, sched_bound and det_acs_bound are those of their present form, each from ``make formal-<name>`` with two processes a run, beside other work at a load of 10 to 20. det_acs_bound took 506 s in an earlier run beside a coverage build.
 
 With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. We ran ``make formal`` with FORMAL_JOBS=4 in both forms at the same time, on the shared machine at a load of 20 to 30 on its 8 cores. The earlier form passed its 15 proofs in 823 s, and the present one passed all 45 runs in 888 s, so the covers, the planted bugs and the base tasks add about 65 s of wall time on four jobs. In that run the covers took 251 s and the planted runs 135 s of run time in all. The slowest runs were det_acs_bound (686 s, against 308 s with all its tasks at once), sched_bound (646 s) and vnu_key (360 s). In earlier runs at a load of up to 50, vnu_rank, sched_bound and det_acs_bound were undecided at their limits of then (600, 900 and 900 s) and passed in 856 s, 1,146 s and 558 s with longer limits. The model of vnu_rank was the same AIG, bit for bit, as one that had passed in 80 s, so we read those times as load. We raised the limits of vnu_order and cnu_gen to 600 s, of vnu_rank to 900 s and of vnu_key, sched_bound and det_acs_bound to 1,200 s.
 
@@ -222,7 +222,7 @@ sched_bound proves a tighter bound at the formal configuration, its worst case. 
 
     I_max = 2 + NB_ROWS * (GROUPS * NB_COLS - 1) + (NB_ROWS - 1) * ROUND_TRIP + DRAIN + 1
 
-which is 120 cycles at the formal configuration, 14 below I. That no other schedule takes longer is what the proof shows, at this configuration only. With the limit lowered to 119 the check fails at step 120 on a trace of exactly this schedule, so I_max is reached. A unit that holds the issue on every predicted write, whatever its sub-bank, reaches 122 cycles, which I = 134 let pass. It is the proof's deliberate test bug.
+which is 120 cycles at the formal configuration, 14 below I. That no other schedule takes longer is what the proof shows, at this configuration only. With the limit lowered to 119 the check fails at step 120 on a trace of exactly this schedule, so I_max is reached. A unit that holds the issue on every predicted write, whatever its sub-bank, takes at least 122 cycles, which I = 134 let pass. It is the proof's deliberate test bug.
 
 The proof runs on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 158 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 158 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles. Its cover task reaches the first command of layer 1 from the start state (step 40), so the assumptions let the iteration run past the drain of layer 0. The end of the iteration, more than 100 cycles out, is too deep for a cover within the limit, but the deliberate test bug shows traces of 121 cycles under the same assumptions.
 
