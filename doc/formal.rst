@@ -31,8 +31,8 @@ vnu_compare     brd_vnu_sort    the rank stage holds the message of its list and
                                 compares of its keys, and the compares are transitive       and PDR, unbounded
 vnu_rank        brd_vnu_sort    counting facts of the rank adders and of tournaments over   PDR, unbounded          60 s
                                 the compares
-vnu_key         brd_vnu_sort    a lower key gets a lower rank, and ranks 0 to N_M - 1 are   k-induction, 1 step     115 s
-                                taken
+vnu_key         brd_vnu_sort    the compares of the unit put a lower key at a lower rank,   k-induction, 1 step     516 s
+                                and ranks 0 to N_M - 1 are taken
 vnu_order       brd_vnu_sort    list slots in (value, element) order, with the values of    k-induction, 2 steps    32 s
                                 their elements, and no element left out ahead of the last
                                 slot
@@ -41,8 +41,9 @@ cnu_gen         brd_cnu_gen     every C2V reliability is min(MSG_MAX, its terms)
 sched_hazard    brd_sched       no APP read before the previous layer's write to that       k-induction, 2 steps,   94 s
                                 symbol is retired, in every iteration, attempt and sector,  unbounded
                                 and no read and write in one APP sub-bank
-sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 172 cycles     278 s
-                                within 134 cycles, not counting staging-busy cycles         from the pulse
+sched_bound     brd_sched       every iteration, from any start or continue pulse, ends     bounded, 158 cycles     140 s
+                                within 120 cycles, the worst case at this configuration,    from the pulse
+                                not counting staging-busy cycles
 sched_shift     brd_sched       two copies whose sequence numbers differ by a constant and  k-induction, 2 steps,   7 s
                 (two copies)    whose extrinsic banks are turned by a constant run alike    unbounded
 ingest_order    brd_in          sectors reported loaded in input order with their tags and  k-induction, 4 steps    7 s
@@ -59,12 +60,13 @@ out_order       brd_out         one status beat per result, in order, after exac
 sched_contract  brd_sched       the iteration rules of the decoder model of term_order:     k-induction, 2 steps,   95 s
                                 done pulse, hard-decision beats and staging wait, in        unbounded
                                 every iteration, attempt and sector
-det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 step,    120 s
-                (both ways)     recursion differ, modulo 2^PM_W, by at most 5 * BM_MAX,     unbounded
-                                below half the range
+det_acs_bound   brd_det_acs     the two candidates of every compare of the detector         k-induction, 1 and 3    296 s
+                (both ways)     recursion differ, modulo 2^PM_W, by at most 5 * BM_MAX,     steps, unbounded
+                                below half the range, and every compare keeps the
+                                candidate that a compare of the true metrics keeps
 ==============  ==============  ==========================================================  ======================  =========
 
-The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s.
+The times in the table are wall-clock times of ``make formal-<name>`` on a shared 8-core machine with other work running, from before the base tasks of `Showing that a proof can fail`_ were added and before sby was held to two processes a run (FORMAL_SBY_JOBS). The last ``make formal`` in that form, three at a time beside a coverage run, passed all 14 proofs in 8 minutes 51 seconds, with the slowest proof (sched_bound) at 336 s. The times of vnu_key, sched_bound and det_acs_bound are those of their present form, each from ``make formal-<name>`` with two processes a run, beside other work at a load of 10 to 20. det_acs_bound took 506 s in an earlier run beside a coverage build.
 
 With the base tasks and two processes a run, a proof with several tasks takes longer, because its tasks no longer all run at once. We ran ``make formal`` with FORMAL_JOBS=4 in both forms at the same time, on the shared machine at a load of 20 to 30 on its 8 cores. The earlier form passed its 15 proofs in 823 s, and the present one passed all 45 runs in 888 s, so the covers, the planted bugs and the base tasks add about 65 s of wall time on four jobs. In that run the covers took 251 s and the planted runs 135 s of run time in all. The slowest runs were det_acs_bound (686 s, against 308 s with all its tasks at once), sched_bound (646 s) and vnu_key (360 s). In earlier runs at a load of up to 50, vnu_rank, sched_bound and det_acs_bound were undecided at their limits of then (600, 900 and 900 s) and passed in 856 s, 1,146 s and 558 s with longer limits. The model of vnu_rank was the same AIG, bit for bit, as one that had passed in 80 s, so we read those times as load. We raised the limits of vnu_order and cnu_gen to 600 s, of vnu_rank to 900 s and of vnu_key, sched_bound and det_acs_bound to 1,200 s.
 
@@ -88,16 +90,16 @@ vnu_compare     rtl/brd_vnu_sort.sv:38          a tie puts the higher element   
                                                 first
 vnu_rank        rtl/brd_vnu_sort.sv:65          the rank adder leaves out its last  count: l_rank_one_more              c_winner_last step 1
                                                 compare
-vnu_key         formal/brd_formal_vnu_sort.sv:  the assumed counting lemmas of the  base: l_key_rank at step 1          c_key_ahead step 1
-                180                             rank adders never apply
+vnu_key         rtl/brd_vnu_sort.sv:38          the compares ignore the lowest bit  base: l_key_rank at step 1          c_key_ahead step 1
+                                                of the values
 vnu_order       rtl/brd_vnu_sort.sv:86          the select gives the neighbour of   base: a_left_out at step 3          c_boundary_tie step 3
                                                 the ranked element
 cnu_gen         rtl/brd_cnu_gen.sv:112          a pair sum wraps instead of         stage: l_stage_pair at step 2       c_pair_wins step 3,
                                                 saturating                                                              c_saturated step 3
 sched_hazard    rtl/brd_sched.sv:255            the interlock ignores the sequence  base: a_read_after_retire at step   c_layer1_read step 43
                                                 number of the pointer               13
-sched_bound     rtl/brd_sched.sv:254            the interlock waits for one column  check: a_iteration_bound at step    c_layer1_issue step 40
-                                                more than it needs                  135
+sched_bound     rtl/brd_sched.sv:280            the issue holds on every predicted  check: a_iteration_bound at step    c_layer1_issue step 40
+                                                write, whatever its sub-bank        121
 sched_shift     rtl/brd_sched.sv:282            extrinsic bank 0 skips its hold     check: a_shifted at step 1          c_shifted_done step 1
                                                 time
 ingest_order    rtl/brd_in.sv:235               the report carries an inverted tag  base: a_report_tag at step 11       c_early_tlast step 2,
@@ -113,11 +115,12 @@ out_order       rtl/brd_out.sv:261              the status beat carries an      
                                                                                                                         c_status_never_held step 19
 sched_contract  rtl/brd_sched.sv:409            the iteration ends after its first  base: a_done_in_iteration at step   c_beat step 35
                                                 layer                               46
-det_acs_bound   rtl/det/brd_det_acs.sv:43       the first candidate adds its        base_forward: a_all_states at step  c_widest_gap step 5,
-                                                branch metric twice                 3                                   c_widest_spread step 5
+det_acs_bound   rtl/det/brd_det_acs.sv:46       every compare keeps the worse       select_forward: a_selected at step  c_keep_second step 1,
+                                                candidate                           2                                   c_widest_gap step 5,
+                                                                                                                        c_widest_spread step 5
 ==============  ==============================  ==================================  ==================================  ==============================
 
-The planted bug of vnu_key is not in the RTL. That proof cuts the rank adders and takes the compares from the lemma of vnu_compare, so no line of brd_vnu_sort is left in its cone: a wrong compare or rank adder breaks a lemma of vnu_compare or vnu_rank, which fail on it, and only makes the assumptions of vnu_key contradictory. Its bug therefore switches off the two counting lemmas of the rank adders that it assumes (a strictly larger set ahead gives a larger rank, one more entry ahead a rank one higher), which shows that the key order rests on them. Each of the two should give the key order alone, so a bug in only one of them would leave the proof standing: a first try that weakened the subset lemma to allow equal ranks gave no answer within 600 s. The cover shows that the lemmas together leave a rank stage with a higher element ahead of a lower one.
+vnu_key checks the compares of brd_vnu_sort itself. Its key order task assumes neither the message of the rank stage nor its compares (the lemmas of vnu_compare's pipeline task), so in the one step of its induction the compare bits of the rank stage are those that the unit computed from the message a cycle before, and the proof checks them against the key order of that message. Only the rank adders are a cut point, kept to the counting lemmas of vnu_rank, and the compares are assumed transitive, which vnu_compare proves. Without that assumption the task gave no answer within seven minutes, and with it the task closed in 127 s on the loaded machine. A compare that is wrong but transitive, such as its deliberate test bug, therefore fails vnu_key itself. A compare that is not transitive fails vnu_compare and may leave the assumptions of vnu_key contradictory. An earlier form of the proof assumed the compare lemma too, so no line of brd_vnu_sort was left in its cone, and its deliberate test bug had to switch off the counting lemmas in the wrapper. The cover shows a rank stage with a higher element ahead of a lower one.
 
 What was wrong
 ~~~~~~~~~~~~~~
@@ -128,23 +131,23 @@ The covers of sched_hazard and sched_contract added assumptions of their own: ev
 
 The clocked assertions and assumptions of the wrappers (``assume property (@(posedge clk) expr)``) are sampled in the same step as an immediate one in this flow: a clocked assumption on an input holds at the last step of a trace. So the form itself hid no trace here. The one registered assumption, the check of every state in the cycle before in det_acs_bound, constrains only from the next cycle by design, and its base tasks assert every state, so the first state to fail shows.
 
-Three bugs we tried first did not break their property, and the proofs rightly passed them. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound: the iteration still ends within 134 cycles, so the bound has slack for those holds. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound: the spread of the metrics stays within the bound whichever candidate each compare takes, so the proof says nothing about the choice itself. That the compare picks the better candidate is argued in `Detector recursion bound`_, not proved.
+Three bugs we tried first did not break the property that their proof checked then. In brd_sched, holding the issue on every predicted retire write, whatever its sub-bank (line 280), passed sched_bound while it checked the formula of 134 cycles, which has 14 cycles of slack at this configuration. sched_bound now checks the worst case of 120 cycles (`Iteration bound`_), on which that fault fails, and it is the proof's deliberate test bug. In brd_in, taking the tag of a closing sector always from the register (line 125) passed ingest_order, so at this configuration the close never falls on the first beat of a sector and the first arm of that select never decides a reported tag. In brd_det_acs, a compare that always keeps the first candidate, or one that keeps the worse candidate, passed det_acs_bound while it checked only the bound: the spread of the metrics stays within the bound whichever candidate each compare takes. The proof now also checks the choice itself (`Detector recursion bound`_), and the compare that keeps the worse candidate, which still passes every bound task, is its deliberate test bug.
 
 What is proved and what is argued
 ---------------------------------
 
 Proved by the solver, each with a reached cover and a planted bug that fails it:
 
-* The decoder proofs of the table above, at the formal configuration only (Z = 4, P = 2, NB_COLS = 4, N_M = 4, W_M = 6, the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``), each on its own units with free neighbours kept to the rules of `Assumptions and cut points`_. All are unbounded except sched_bound, which is bounded at 172 cycles from the pulse and so covers the whole iteration bound of 134 cycles.
-* det_acs_bound on brd_det_acs at the word lengths of ``brd_det_pkg``, which is the unit's only size, in both directions of the recursion and unbounded.
+* The decoder proofs of the table above, at the formal configuration only (Z = 4, P = 2, NB_COLS = 4, N_M = 4, W_M = 6, the code table of ``dv/cfg/brd_code_z4_c4_pkg.sv``), each on its own units with free neighbours kept to the rules of `Assumptions and cut points`_. All are unbounded except sched_bound, which is bounded at 158 cycles from the pulse and so covers the whole worst case of 120 cycles.
+* det_acs_bound on brd_det_acs at the word lengths of ``brd_det_pkg``, which is the unit's only size, in both directions of the recursion and unbounded: the candidate bound, and the candidate that each compare keeps.
 
 Argued, not proved:
 
 * Every decoder property at any configuration other than the formal one. The simulations at the other configurations check the same rules as assertions of the bound checkers (`Simulation counterparts`_).
-* The iteration bound formula at other configurations, the sector latency bound as a whole (its parts are proved, their composition in `Sector latency`_ is ours), and the step of the iteration bound beyond its 172 cycles (a staging hold longer than DRAIN + 3 cycles, see `Iteration bound`_).
+* The iteration bound formula at other configurations, the sector latency bound as a whole (its parts are proved, their composition in `Sector latency`_ is ours), and the step of the iteration bound beyond its 158 cycles (a staging hold longer than DRAIN + 3 cycles, see `Iteration bound`_).
 * The retire side of the brd_sched proofs, which is a model of brd_mem, brd_vnu and brd_cnu (`Assumptions and cut points`_), and the contract of vnu_list with its neighbours.
 * The step from the sort order to ``vnu_cnu_list``, the row accumulator of the check node, the V2C and APP datapath values, and the reset rules of :doc:`interface`.
-* That each compare of the detector recursion picks the better candidate, which follows from det_acs_bound by the argument of `Detector recursion bound`_.
+* That the metrics of the detector recursion are the true metrics modulo 2^PM_W, which follows from det_acs_bound by the induction of `Detector recursion bound`_ and the trellis argument of :doc:`det_interface`.
 
 Message order and saturation
 ----------------------------
@@ -165,9 +168,10 @@ vnu_rank      counting facts of the rank adders for any compares (no      transi
               larger rank, one more entry ahead a rank one higher), and
               that the winner of a tournament over the entries left is
               new and comes before all of them
-vnu_key       a lower key gets a lower rank, and the tournament winners   vnu_compare,         k-induction (1 step)
-              of slots 0 to N_M - 1 have ranks 0 to N_M - 1, one task a   vnu_rank
-              slot, each slot assuming the ones below it
+vnu_key       the compares of the unit put a lower key at a lower rank,   transitive compares  k-induction (1 step)
+              and the tournament winners of slots 0 to N_M - 1 have       (vnu_compare),
+              ranks 0 to N_M - 1, one task a slot, each slot assuming     vnu_rank
+              the ones below it
 vnu_order     the list in (value, element) order, each slot value the     vnu_key, message of  k-induction (2 steps)
               value of its element in the message, and every element      the rank stage
               left out after the last slot
@@ -214,9 +218,15 @@ Every iteration ends within
 
 cycles of its start or continue pulse, not counting cycles in which the staging is busy, where GROUPS is the number of groups per layer and DRAIN = ROUND_TRIP + LAT_CMD_TO_RAM + 2 is the time from the last issue of a layer to the pointer showing its last retire. At the formal configuration DRAIN = 34 and I = 134, at the default DRAIN = 60 and I = 1949. The argument behind the formula: an iteration starts with the datapath drained, so layer 0 waits for nothing. Every later layer can issue all its commands at the latest from the cycle in which the layer before has retired, DRAIN cycles after its last issue. Once issuing, a layer is held only by sub-bank clashes with retire writes (the extrinsic banks never hold, by the choice of NUM_EXT_BANKS). A hold puts the read and write streams out of step, and they stay so until one of them breaks off, so a layer sees at most one hold per group of its own retires and one more. The done pulse follows DRAIN + 1 cycles after the last issue.
 
-sched_bound proves I = 134 at the formal configuration on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 172 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 172 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles. Its cover task reaches the first command of layer 1 from the start state (step 40), so the assumptions let the iteration run past the drain of layer 0. The end of the iteration, more than 100 cycles out, is too deep for a cover within the limit, but the deliberate test bug shows traces of 135 cycles under the same assumptions.
+sched_bound proves a tighter bound at the formal configuration, its worst case. There a layer issues its GROUPS * NB_COLS = 8 commands in far fewer cycles than the round trip of 31, so it never meets its own writes, and only the writes of the layer before can hold it. The formula allows both a full drain wait and GROUPS + 1 holds in every layer, but these exclude each other: a layer that waits for the last retire of the layer before finds no write left and issues without a hold. The longest iteration is then the one in which every layer waits for the whole round trip. Its first command issues two cycles after the pulse (one cycle to enter RUN and one more while the head fills after reset), each layer issues for GROUPS * NB_COLS cycles, the first command of a layer follows the last of the layer before by ROUND_TRIP cycles, and the done pulse follows the last issue by DRAIN + 1 cycles:
 
-The formula holds at the default and the other configurations by the argument above only. The brd_sched checker asserts it, with the cycles in which the staging is busy left out, in every simulation at every configuration.
+    I_max = 2 + NB_ROWS * (GROUPS * NB_COLS - 1) + (NB_ROWS - 1) * ROUND_TRIP + DRAIN + 1
+
+which is 120 cycles at the formal configuration, 14 below I. That no other schedule takes longer is what the proof shows, at this configuration only. With the limit lowered to 119 the check fails at step 120 on a trace of exactly this schedule, so I_max is reached. A unit that holds the issue on every predicted write, whatever its sub-bank, takes at least 122 cycles, which I = 134 let pass. It is the proof's deliberate test bug.
+
+The proof runs on the same wrapper with ``BRD_FORMAL_SCHED_BOUND`` defined. It starts from any state at a start or continue pulse that the lemmas of sched_hazard allow, which by that proof includes every state in which an iteration starts, first or later, in any attempt and sector, and checks every trace of 158 cycles from the pulse. It counts every cycle except those in which the staging holds the first command of layer 2, which are fewer than the cycles in which the staging is busy, so the bound also holds as stated above. The start state has sequence number 0 and next extrinsic bank 0, because left free these two values made the check several times slower. That loses nothing: sched_shift proves on two copies of the unit, from any state and with any inputs, that a copy whose sequence numbers are all lower by a constant and whose extrinsic banks are all turned on by a constant issues, holds and ends iterations in exactly the same cycles. The 158 cycles cover the iteration with a staging hold of up to DRAIN + 3 cycles. That a longer hold cannot change the result is argued, not proved: after DRAIN cycles of holding, the delay line is empty and every extrinsic bank free, so the state no longer changes and a longer hold behaves as a hold of DRAIN cycles. Its cover task reaches the first command of layer 1 from the start state (step 40), so the assumptions let the iteration run past the drain of layer 0. The end of the iteration, more than 100 cycles out, is too deep for a cover within the limit, but the deliberate test bug shows traces of 121 cycles under the same assumptions.
+
+The formula I holds at the default and the other configurations by the argument above only, and I_max is only defined where a layer issues in less than the round trip, which the wrapper checks at elaboration. At the default a layer issues 570 commands against a round trip of 57 cycles, so it meets its own writes, and how much slack I has there is not known. The brd_sched checker asserts I, with the cycles in which the staging is busy left out, in every simulation at every configuration. So at the formal configuration it would let pass holds that cost up to 14 cycles an iteration, which only sched_bound catches.
 
 Sector order
 ------------
@@ -276,7 +286,7 @@ result offer, the final stop, to its status beat    X=16   out_order ``a_offer_t
 status beat to the release of its buffer            1      out_order ``a_release_after_status``
 ==================================================  =====  ========================================
 
-Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free, 134 cycles at the formal configuration as `Iteration bound`_ gives it. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
+Here L is the iteration limit and R the retry limit that brd_term samples when it takes the sector, with R = 0 when retry is disabled. I stands for the iteration bound of brd_sched, which counts the cycles from the pulse to the done pulse in which the staging is free, 134 cycles at the formal configuration as `Iteration bound`_ gives it. sched_bound proves the lower I_max = 120 there, but the composition keeps the formula, so that it reads the same at every configuration. The staging is busy only from the take of the sector before, for at most G cycles, so an iteration takes at most I + S cycles from its pulse to the next pulse, and the first one of a sector G more.
 
 brd_term takes a sector one cycle after its result register is empty and the sector is loaded, starts it a cycle later, and offers the result in the cycle of the final stop, so a sector holds brd_term from its take to the next take for at most
 
@@ -346,7 +356,7 @@ The retire side of sched_hazard and sched_contract (``formal/brd_formal_retire_m
 
 The retire side rules, as the hazard and bound proofs state them, are: column j of a group is written LAT_LAST_TO_WRITE + j cycles after the group's last column is on ``sched_cmd``; the retire pointer shows each write one cycle later with the command's sequence number, layer and group; and an APP read reaches the RAM LAT_CMD_TO_RAM cycles after its command and sees every write of an earlier cycle. sched_bound starts from any state that the lemmas of sched_hazard allow, under the same rules. sched_hazard leaves the staging flag free in every cycle, so it assumes nothing of brd_out.
 
-The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the lemmas of vnu_compare and vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.
+The message proofs assume only what another of them proves: vnu_compare assumes nothing, vnu_rank that the compares are transitive (proved by vnu_compare), vnu_key the transitivity of the compares (vnu_compare) and the lemmas of vnu_rank with the rank adders cut, and vnu_order the lemmas of vnu_key and the message of the rank stage (vnu_compare), again with the rank adders cut. cnu_gen takes the stage enables as brd_cnu drives them, and its output task assumes the pair-stage lemma that its stage task proves.
 
 Every proof but sched_bound and sched_shift starts from reset and sees no later reset (those two start from any state their assumptions allow), so the reset rules of :doc:`interface` are left to simulation. The datapath values (the V2C values against the algorithm, the row accumulator of the check node and the APP update) are not proved: an equivalence of the VNU datapath with a reference built from :doc:`algorithm` gave no answer within a few minutes either, and the C model comparison in simulation covers them.
 
@@ -359,12 +369,16 @@ The bound rests on one lemma. Two states that differ only in state bit i have me
 
 In one piece the induction did not close in 15 minutes with yices or bitwuzla. We therefore split it by state. Task ``forward_s`` (and ``backward_s``) asserts for state s only its four pairs and the candidates of the compares that take s as their first predecessor. It assumes that every state passed in the cycle before, through a register of the wrapper. This is sound because in any trace the first cycle in which some state fails is a counterexample to that state's own task. Each task closes by k-induction at one step with bitwuzla, which closes forward_0 in seconds where yices had not after five minutes. Because cycle 0 is the reset, where nothing is asserted, the one-step base case of these tasks checks nothing, so two bounded tasks (``base_forward`` and ``base_backward``) check every state from reset for 6 cycles. The cover tasks, under the same assumption, reach a compare whose candidates are exactly 1,275 apart and a state 1,020 above state 0, both at step 5.
 
-The proof shows the bound on the wrapped metrics of the RTL. That each compare then picks the truly better candidate follows by induction over the steps, which is argued, not proved by the solver. The metrics start equal and so agree with the true metrics modulo 2^PM_W. While they agree, the wrapped difference of two candidates is congruent to their true difference, and the true difference is at most 1,275 by the trellis argument of :doc:`det_interface` (every state is reached from every other in four bits). Two numbers that are congruent modulo 4,096 and both at most 1,275 in size are equal, so the compare decides as true arithmetic would, and the metrics still agree after the step. A version of the wrapper that carried a reference recursion in true arithmetic and checked the unit against it did not close in ten minutes for a single state. The cover tasks do not reach a compare whose candidates lie on both sides of the wrap, which needs about 14 steps. The unit simulation wraps the metrics many times.
+The bound alone says nothing about which candidate a compare keeps, since the spread stays within it whichever candidate each compare takes. Tasks ``select_forward`` and ``select_backward`` prove the choice. For every compare the wrapper unwraps the metrics of the two predecessors around the first of them (their wrapped difference, read as a signed PM_W-bit number) and adds the two branch metrics at PM_W + 2 bits, where nothing wraps. While the spread lemma holds, that unwrapped difference is the true difference of the two predecessors' metrics, so its sign is the decision of a compare of the true metrics, with a tie kept by the first candidate as in the unit. The tasks assert that after every step each new metric is the candidate that this compare keeps, assuming, as the state tasks do, that every state passed its bounds in the cycle before. With that assumption the check looks at one step only, and it closes by k-induction with yices in under a minute, where bitwuzla gave no answer within three minutes. One step of induction would close it, and the tasks run three so that their base case reaches the first checked step (cycle 2, the first step after the reset). The compare that keeps the worse candidate fails ``select_forward`` there, and passes every bound task.
+
+Together the two properties give the recursion in true arithmetic modulo 2^PM_W, by an induction over the steps that is argued, not proved by the solver. The metrics start equal and so agree with the true metrics modulo 2^PM_W. While they agree, the unwrapped difference of two states one bit apart is congruent to their true difference, and both are at most 4 * BM_MAX = 1,020 in size, the unwrapped one by the lemma and the true one by the trellis argument of :doc:`det_interface` (every state is reached from every other in four bits). Two numbers that are congruent modulo 4,096 and both at most 1,020 in size are equal, so the compare of ``select_forward`` is the compare of the true metrics, and by the proof the unit keeps its candidate, so the metrics still agree after the step. A version of the wrapper that carried a reference recursion in true arithmetic and checked the unit against it did not close in ten minutes for a single state.
+
+The cover tasks reach a compare that keeps the second candidate (step 1), but not one whose candidates lie on both sides of the wrap, which needs at least 17 steps from the reset: the cover took 6.5 minutes to reach step 10 with yices and 3 minutes for step 6 alone with btormc. The induction covers those compares, and in simulation the brd_det_acs checker asserts the same choice on every step while the metrics wrap many times (``c_metric_wrap`` was hit 1,949 times in the run of the engine bench with seed 2).
 
 Simulation counterparts
 -----------------------
 
-The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. The brd_det_acs checker asserts after every start that the candidates of each compare differ by at most 5 * BM_MAX and the state metrics by at most 4 * BM_MAX, both modulo 2^PM_W, and covers a spread of 3 * BM_MAX. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
+The rules proved here are also concurrent assertions in the bound checkers, so the simulator and Verilator check them in every test at every configuration. The brd_in checker asserts that sectors are reported in input order with their tags and length errors, each into a released buffer, and that buffers are released in report order and never in consecutive cycles. The brd_term checker asserts the handshake toward brd_sched, a decision within 12 cycles of each iteration end, no iteration past the sampled limit, at most one retry and only when enabled, a final stop that offers the result and any other stop followed by the retry start, the done pulse inside an attempt and no earlier than LAST_BEAT_TO_DONE cycles after the last hard-decision beat, beats of layers 0 to 2 only inside an iteration, no beat while a result is offered, and one result per loaded sector in buffer order, held until it is taken. The brd_out checker asserts the status order (each status beat carries the fields of its result), exactly BEATS_OUT data beats before it, the release in the next cycle, and, while the output is not held, the output latency: a take within W cycles of the offer, the staging free within G cycles of the take and the status within X cycles of the offer. The brd_sched checker asserts the layer hazard, the sub-bank rule, the staging wait of the last layer and the iteration bound, with the cycles of a busy staging left out. The brd_mem checker asserts that the datapath retires as the delay line of the retire model, with output phases that never overlap and a pointer that follows the write. The brd_vnu checker asserts the list head, order with its tie rule, distinct deviations, range and the exact fill rule, and the brd_cnu checker the column order and form of the lists it receives, the C2V range and every new C2V against the check-node rule. The brd_det_acs checker asserts after every start that the candidates of each compare differ by at most 5 * BM_MAX and the state metrics by at most 4 * BM_MAX, both modulo 2^PM_W, and that every step keeps the candidate of the unwrapped compare, and covers a spread of 3 * BM_MAX. Three proved rules are not asserted: the consistency of a list with its V2C message, which the checker cannot see, the bound of 11 cycles from a sector report to its take (term_order), and the induction lemmas, which describe the proof wrappers rather than the block.
 
 Detector proofs
 ---------------
