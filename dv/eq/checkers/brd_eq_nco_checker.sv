@@ -52,8 +52,10 @@ module brd_eq_nco_checker
   localparam int WINDOW_BEATS = 5;
   localparam int FIFO_DEPTH = 8;
 
-  // Errors and ZPS results seen at the ports, by read
-  int te_seen[READ_SLOTS][int];
+  // Errors and ZPS results seen at the ports, by read and beat
+  localparam int SEEN_BEATS = 1 << BEAT_W;
+  int te_seen[READ_SLOTS][SEEN_BEATS];
+  logic [READ_SLOTS-1:0][SEEN_BEATS-1:0] te_known;
   logic [READ_SLOTS-1:0] zps_seen;
   longint zps_freq_seen[READ_SLOTS];
   longint zps_phase_seen[READ_SLOTS];
@@ -65,15 +67,16 @@ module brd_eq_nco_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int read = 0; read < READ_SLOTS; read++) te_seen[read].delete();
+      te_known <= '0;
       zps_seen <= '0;
     end else begin
       if (loop_setup) begin
-        te_seen[loop_read].delete();
+        te_known[loop_read] <= '0;
         zps_seen[loop_read] <= 1'b0;
       end
       if (ted_nco_valid) begin
-        te_seen[ted_nco_read][int'(ted_nco_beat)] = int'(ted_nco_error);
+        te_known[ted_nco_read][ted_nco_beat] <= 1'b1;
+        te_seen[ted_nco_read][ted_nco_beat] <= int'(ted_nco_error);
       end
       if (zps_nco_valid) begin
         zps_seen[zps_nco_read] <= 1'b1;
@@ -101,9 +104,9 @@ module brd_eq_nco_checker
   always_comb begin
     int beat;
     beat = int'(loop_beat) - D_T;
-    te_missing = loop_start && te_needed && !te_seen[loop_read].exists(beat);
-    te_bad = loop_start && te_needed && te_seen[loop_read].exists(beat) &&
-        longint'(queue_head) != -longint'(te_seen[loop_read][beat]);
+    te_missing = loop_start && te_needed && !te_known[loop_read][BEAT_W'(beat)];
+    te_bad = loop_start && te_needed && te_known[loop_read][BEAT_W'(beat)] &&
+        longint'(queue_head) != -longint'(te_seen[loop_read][BEAT_W'(beat)]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) !te_missing)
@@ -122,7 +125,7 @@ module brd_eq_nco_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       ted_valid_r && loop_run && ted_read_r == loop_read && !issue_end &&
-      te_seen[loop_read].exists(int'(ted_beat_r) - 1) |-> queue_push)
+      ted_beat_r != '0 && te_known[loop_read][ted_beat_r-1'b1] |-> queue_push)
   else $error("error of beat %0d of the loop's read dropped", ted_beat_r);
 
   // ZPS jump of the loop's own read
