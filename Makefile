@@ -278,6 +278,8 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 11-elab "elab" "$(RUN_MAKE) elab" "" $$build_limit; \
   item 14-det-lint "detector lint" "$(RUN_MAKE) det-lint" "" $$build_limit; \
   item 15-det-elab "detector elab" "$(RUN_MAKE) det-elab" "" $$build_limit; \
+  item 16-eq-lint "equalizer lint" "$(RUN_MAKE) eq-lint" "" $$build_limit; \
+  item 17-eq-elab "equalizer elab" "$(RUN_MAKE) eq-elab" "" $$build_limit; \
   item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 )); \
@@ -287,6 +289,7 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
     $$(( $(call formal_limit,$(name)) + 120 ));) \
 fi; \
 item 12-tables "tables-check" "$(RUN_MAKE) tables-check" "" $$build_limit; \
+item 12-eq-interp-tables "equalizer interpolator tables" "python3 scripts/gen_eq_interp.py --check" "" $$build_limit; \
 item 13-model "model self-tests" "$(RUN_MAKE) -C $(MODEL_DIR) check" "" $$build_limit; \
 known_lines=""; \
 if [ -f $(KNOWN_ISSUES) ]; then known_lines=$$(clean_list $(KNOWN_ISSUES)); fi; \
@@ -318,7 +321,7 @@ for cfg in $$(tr ' ' '\n' <<< "$$cfgs" | sort -u); do \
   item 00-build-$$cfg "build $$cfg" "$(RUN_MAKE) sim-build CFG=$$cfg" "" $$build_limit; \
 done; \
 number=0; \
-for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS) $(EQ_TOP_TESTS); do \
+for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS) $(EQ_UNIT_TESTS) $(EQ_TOP_TESTS); do \
   if [ ! -f $$unit_list ]; then \
     item 18-unit-list-$$(basename $$unit_list .list) "unit test list $$unit_list" "echo missing file $$unit_list; exit 1" "" 10; \
     continue; \

@@ -6,6 +6,7 @@ EQ_LIST ?= rtl/eq/brd_eq.f
 EQ_SDC ?= syn/brd_eq_top.sdc
 EQ_DIR = $(BUILD_DIR)/eq
 EQ_SYN_DIR = $(EQ_DIR)/syn
+EQ_UNIT_TESTS ?= dv/tests/eq_units.list
 
 .PHONY: eq-lint eq-elab eq-synth eq-synth-report
 
