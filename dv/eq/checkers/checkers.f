@@ -6,3 +6,7 @@ dv/eq/checkers/brd_eq_in_checker.sv
 dv/eq/checkers/brd_eq_in_bind.sv
 dv/eq/checkers/brd_eq_nco_checker.sv
 dv/eq/checkers/brd_eq_nco_bind.sv
+dv/eq/checkers/brd_eq_out_checker.sv
+dv/eq/checkers/brd_eq_out_bind.sv
+dv/eq/checkers/brd_eq_regs_checker.sv
+dv/eq/checkers/brd_eq_regs_bind.sv

@@ -199,7 +199,9 @@ task automatic test_regs();
   load_taken <= 1'b0;
   @(posedge clk);
   check(!regs_load_pending, "load taken");
-  // A load written in the cycle of a first beat stays for the next read
+  // A load written in the cycle of a first beat that takes the older one
+  // stays for the next read
+  expect_write(REG_CTRL, 32'h1, 4'hF, 0);
   psel <= 1'b1;
   pwrite <= 1'b1;
   paddr <= REG_CTRL;

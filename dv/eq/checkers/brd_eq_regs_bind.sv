@@ -1,0 +1,13 @@
+// Checker binding for brd_eq_regs
+bind brd_eq_regs brd_eq_regs_checker u_brd_eq_regs_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .apb_psel            (apb_psel),
+    .apb_penable         (apb_penable),
+    .apb_pwrite          (apb_pwrite),
+    .apb_prdata          (apb_prdata),
+    .apb_pready          (apb_pready),
+    .apb_pslverr         (apb_pslverr),
+    .regs_in_load_pending(regs_in_load_pending),
+    .in_regs_load_taken  (in_regs_load_taken)
+);
