@@ -35,3 +35,14 @@ $(STUDY_DRIVER): $(STUDY_MODEL_DIR)/study.c $(STUDY_OBJECTS) $(STUDY_HEADERS)
 $(STUDY_DET_DRIVER): $(STUDY_MODEL_DIR)/det_study.c $(STUDY_OBJECTS) $(STUDY_HEADERS)
 	mkdir -p $(@D)
 	$(STUDY_CC) $(STUDY_ALL_CFLAGS) $(STUDY_MODEL_DIR)/det_study.c $(STUDY_OBJECTS) -o $@ $(STUDY_LDLIBS)
+
+# Equalizer study driver
+STUDY_EQ_DRIVER := $(STUDY_BUILD_DIR)/brd_eq_study
+
+.PHONY: study-eq-driver
+
+study-eq-driver: $(STUDY_EQ_DRIVER)
+
+$(STUDY_EQ_DRIVER): $(STUDY_MODEL_DIR)/eq_study.c $(STUDY_OBJECTS) $(STUDY_HEADERS)
+	mkdir -p $(@D)
+	$(STUDY_CC) $(STUDY_ALL_CFLAGS) $(STUDY_MODEL_DIR)/eq_study.c $(STUDY_OBJECTS) -o $@ $(STUDY_LDLIBS)

@@ -206,6 +206,10 @@ typedef struct {
   int data_bits;
   int tail_bits;
   int truncate_beats;   /* 0 keeps the whole read */
+  const uint8_t *data;  /* data bits to write, NULL for random ones */
+  int step_sample;      /* ADC sample of a timing step, 0 for none */
+  double step_phase;    /* jump of the sampling time there, in bit periods */
+  double step_t;        /* period ratio from there on, 0 keeps t */
 } brd_eq_channel_t;
 
 typedef struct {
@@ -225,6 +229,7 @@ double brd_eq_jitter_sigma(const brd_eq_channel_t *channel);
 int brd_eq_channel_run(const brd_eq_channel_t *channel, brd_rng_t *rng,
                        brd_eq_channel_read_t *out);
 void brd_eq_channel_free(brd_eq_channel_read_t *out);
+double brd_eq_channel_time(const brd_eq_channel_t *channel, double start, double sample);
 
 /* Ideal front end, known timing and a float MMSE FIR */
 void brd_eq_ideal_samples(const brd_eq_channel_t *channel, const uint8_t *bits, int n,

@@ -116,8 +116,21 @@ static void write_bits(const brd_eq_channel_t *channel, brd_rng_t *rng, uint8_t 
     else
       bits[n++] = (uint8_t)((((i - channel->preamble_bits) % 4) + 4) % 4 < 2);
   }
-  for (i = 0; i < channel->data_bits + channel->tail_bits; i++)
-    bits[n++] = (uint8_t)(brd_rng_next(rng) >> 63);
+  for (i = 0; i < channel->data_bits + channel->tail_bits; i++) {
+    if (channel->data && i < channel->data_bits)
+      bits[n++] = channel->data[i];
+    else
+      bits[n++] = (uint8_t)(brd_rng_next(rng) >> 63);
+  }
+}
+
+/* Sampling time of ADC sample k (or a fraction of one), in bit periods */
+double brd_eq_channel_time(const brd_eq_channel_t *channel, double start, double sample) {
+  double after = sample - (double)channel->step_sample;
+  double t_after = channel->step_t > 0.0 ? channel->step_t : channel->t;
+
+  if (channel->step_sample <= 0 || after < 0.0) return start + sample / channel->t;
+  return start + (double)channel->step_sample / channel->t + channel->step_phase + after / t_after;
 }
 
 void brd_eq_channel_free(brd_eq_channel_read_t *out) {
@@ -163,7 +176,7 @@ int brd_eq_channel_run(const brd_eq_channel_t *channel, brd_rng_t *rng,
   }
   out->phase = start;
   for (k = 0; k < 8 * out->adc_beats; k++) {
-    double t = start + (double)k / channel->t;
+    double t = brd_eq_channel_time(channel, start, (double)k);
     double value = channel->gain * readback(channel, out->bits, jitter, written, t);
     out->adc[k] = convert(channel, value + white_sigma * brd_rng_gauss(rng));
   }
