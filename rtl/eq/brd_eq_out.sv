@@ -166,12 +166,10 @@ module brd_eq_out
   /* verilator lint_off UNUSEDSIGNAL */
   brd_eq_mark_t exit_mark;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [OFFSET_W:0] shift;
 
   assign mark_bypass = sync_units_valid && sync_units_mark.read == exit_item.read;
   assign mark_known = mark_bypass || mark_valid[exit_item.read];
   assign exit_mark = mark_bypass ? sync_units_mark : mark_store[exit_item.read];
-  assign shift = (OFFSET_W + 1)'(exit_mark.offset) + 1'b1;
 
   // Sector state of the read at the exit
   logic started;
@@ -204,9 +202,15 @@ module brd_eq_out
     logic [2*SAMPLES_PER_BEAT-1:0][OUT_W-1:0] tail;
     joined = {exit_samples, previous};
     tail = {samples_t'('0), previous};
-    for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
-      formed[j] = joined[32'(shift)+j];
-      padded[j] = tail[32'(shift)+j];
+    formed = '0;
+    padded = '0;
+    for (int offset = 0; offset < SAMPLES_PER_BEAT; offset++) begin
+      if (exit_mark.offset == OFFSET_W'(offset)) begin
+        for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
+          formed[j] = joined[offset+1+j];
+          padded[j] = tail[offset+1+j];
+        end
+      end
     end
   end
 

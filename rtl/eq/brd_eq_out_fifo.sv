@@ -1,12 +1,12 @@
-// Output beat queue with a registered head. A push into an empty queue goes
-// straight to the head, so a beat can leave in the cycle after its push. The
-// writer keeps the credit count and never pushes into a full queue.
+// Output beat queue of DEPTH entries and a registered head. A push into an
+// empty queue goes straight to the head, so a beat can leave in the cycle
+// after its push. The writer keeps the credit count and never pushes into a
+// full queue.
 module brd_eq_out_fifo #(
     parameter  int DEPTH = 64,
     parameter  int WIDTH = 64,
-    localparam int MEM_DEPTH = DEPTH - 1,
-    localparam int PTR_W = $clog2(MEM_DEPTH),
-    localparam int COUNT_W = $clog2(MEM_DEPTH + 1)
+    localparam int PTR_W = $clog2(DEPTH),
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -17,16 +17,14 @@ module brd_eq_out_fifo #(
     input  logic             head_ready
 );
 
-  if (DEPTH < 3 || (DEPTH & (DEPTH - 1)) != 0) begin : gen_depth
-    $error("brd_eq_out_fifo: DEPTH must be a power of two of at least 4");
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : gen_depth
+    $error("brd_eq_out_fifo: DEPTH must be a power of two");
   end
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  localparam ptr_t LAST_PTR = ptr_t'(MEM_DEPTH - 1);
-
-  logic [WIDTH-1:0] memory[MEM_DEPTH];
+  logic [WIDTH-1:0] memory[DEPTH];
   ptr_t write_ptr;
   ptr_t read_ptr;
   count_t memory_count;
@@ -45,7 +43,7 @@ module brd_eq_out_fifo #(
     if (!rst_n) begin
       write_ptr <= '0;
     end else if (memory_write) begin
-      write_ptr <= (write_ptr == LAST_PTR) ? '0 : write_ptr + 1'b1;
+      write_ptr <= write_ptr + 1'b1;
     end
   end
 
@@ -53,7 +51,7 @@ module brd_eq_out_fifo #(
     if (!rst_n) begin
       read_ptr <= '0;
     end else if (head_from_memory) begin
-      read_ptr <= (read_ptr == LAST_PTR) ? '0 : read_ptr + 1'b1;
+      read_ptr <= read_ptr + 1'b1;
     end
   end
 

@@ -190,9 +190,22 @@ module brd_eq_regs
   end
 
   // The hits are exclusive, so the three groups merge with an OR.
-  assign read_word = (misc_hit ? misc_word : '0) |
-      (coef_hit ? 32'(shadow_coef[tap_index]) : '0) |
-      (live_hit ? 32'(signed'(live_coef[tap_index])) : '0);
+  logic [31:0] shadow_word;
+  logic [31:0] live_word;
+
+  always_comb begin
+    shadow_word = '0;
+    live_word = '0;
+    for (int tap = 0; tap < N_TAPS; tap++) begin
+      if (tap_index == TAP_INDEX_W'(tap)) begin
+        shadow_word = 32'(shadow_coef[tap]);
+        live_word = 32'(signed'(live_coef[tap]));
+      end
+    end
+  end
+
+  assign read_word = (misc_hit ? misc_word : '0) | (coef_hit ? shadow_word : '0) |
+      (live_hit ? live_word : '0);
 
   assign mapped = misc_hit || coef_hit || live_hit;
 
