@@ -24,7 +24,14 @@ module brd_eq_out_fifo #(
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic [WIDTH-1:0] memory[DEPTH];
+  // Synthesis takes an array of at most 4,096 bits as flops, so the entries
+  // are kept in slices of a width that fits.
+  localparam int ARRAY_BITS_MAX = 4096;
+  localparam int SLICES = (DEPTH * WIDTH + ARRAY_BITS_MAX - 1) / ARRAY_BITS_MAX;
+  localparam int SLICE_W = (WIDTH + SLICES - 1) / SLICES;
+
+  logic [SLICES*SLICE_W-1:0] push_wide;
+  logic [SLICES*SLICE_W-1:0] read_wide;
   ptr_t write_ptr;
   ptr_t read_ptr;
   count_t memory_count;
@@ -64,10 +71,18 @@ module brd_eq_out_fifo #(
   end
 
   // Entries
-  always_ff @(posedge clk) begin
-    if (memory_write) begin
-      memory[write_ptr] <= push_entry;
+  assign push_wide = (SLICES * SLICE_W)'(push_entry);
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : gen_slice
+    logic [SLICE_W-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (memory_write) begin
+        memory[write_ptr] <= push_wide[slice*SLICE_W+:SLICE_W];
+      end
     end
+
+    assign read_wide[slice*SLICE_W+:SLICE_W] = memory[read_ptr];
   end
 
   // Head
@@ -81,7 +96,7 @@ module brd_eq_out_fifo #(
 
   always_ff @(posedge clk) begin
     if (head_from_memory) begin
-      head_entry <= memory[read_ptr];
+      head_entry <= read_wide[WIDTH-1:0];
     end else if (head_from_push) begin
       head_entry <= push_entry;
     end
