@@ -217,7 +217,7 @@ Every coefficient c(i) is the top COEF_W bits of an ACC_W-bit accumulator, c(i) 
 
 for every tap i other than MAIN_TAP and its two neighbours. MAIN_TAP is never updated. The neighbours take one common update from Gn = (G(MAIN_TAP - 1) + G(MAIN_TAP + 1)) >> 1: both subtract (Gn * 2^4) >> LMS_MU, unless either result would leave the accumulator's range, in which case neither changes. So the difference of the two neighbours stays as it was loaded.
 
-After reset every accumulator holds its reset coefficient times 2^LMS_FRAC: 2^COEF_FRAC at MAIN_TAP and 0 elsewhere. A COEF_LOAD that a read takes (see Registers) sets acc(i) = COEF[i] * 2^LMS_FRAC before the read's first beat, and drops every update of an earlier beat not yet applied. A read with no formed beat passes its load on in the same way to the next formed beat.
+After reset every accumulator holds its reset coefficient (the reset value of COEF[i], see Registers) times 2^LMS_FRAC. A COEF_LOAD that a read takes (see Registers) sets acc(i) = COEF[i] * 2^LMS_FRAC before the read's first beat, and drops every update of an earlier beat not yet applied. A read with no formed beat passes its load on in the same way to the next formed beat.
 
 Readback
 ~~~~~~~~
@@ -236,10 +236,10 @@ offset          name                access  reset         fields
 0x004           CTRL                WO      0x0           bit 0 COEF_LOAD, bit 1 CLEAR (write 1 to act), reads 0 without error, other bits must be 0
 0x008           STATUS              RO      0x0           bit 0 COEF_LOAD pending, bit 1 read open (from the cycle after a read's first beat is accepted to the cycle its last beat is accepted), other bits 0
 0x00C           FREQ_INIT           RW      0x100000      bits 20:0 the start period T in units of 2^-20, 983,040 to 1,114,112, other bits must be 0
-0x010           LOOP_GAIN           RW      0x0E0A0A08    bits 4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK, 28:24 KI_TRK, 31 turns a path off, other bits must be 0
+0x010           LOOP_GAIN           RW      0x0B070A08    bits 4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK, 28:24 KI_TRK, a field of 31 turns its path off, other bits must be 0
 0x014           TARGET              RW      see below     bits 7:0 TARGET0, 15:8 TARGET1, 23:16 TARGET2, each signed, other bits must be 0
-0x018           ZPS                 RW      0x00040508    bits 4:0 ZPS_BEATS (1 to 16), 10:8 ZPS_GAP_LOG2 (2 to 7), 23:16 ZPS_START, ZPS_BEATS at most 2^ZPS_GAP_LOG2, other bits must be 0
-0x01C           MODE                RW      0x00300018    bits 9:0 ACQ_BEATS, 25:16 SYNC_BEATS (1 to 1,023), other bits must be 0
+0x018           ZPS                 RW      0x00000610    bits 4:0 ZPS_BEATS (1 to 16), 10:8 ZPS_GAP_LOG2 (2 to 7), 23:16 ZPS_START, ZPS_BEATS at most 2^ZPS_GAP_LOG2, other bits must be 0
+0x01C           MODE                RW      0x00400048    bits 9:0 ACQ_BEATS, 25:16 SYNC_BEATS (1 to 1,023), other bits must be 0
 0x020           SYNC_PATTERN        RW      0xD3638F33    mark bit l in bit l
 0x024           SYNC_CTRL           RW      see below     bits 5:0 SM_LEN (3 to 32), 29:16 SYNC_THRESH (1 to 16,383), other bits must be 0
 0x028           LMS                 RW      0x00000800    bit 0 LMS_EN, bits 11:8 LMS_MU, other bits must be 0
@@ -254,7 +254,7 @@ offset          name                access  reset         fields
 0x200 + 4i      COEF_LIVE[i]        RO      see below     i < N_TAPS, bits COEF_W - 1:0 the latched coefficient, sign-extended to 32 bits
 ==============  ==================  ======  ============  ===================================================================
 
-The reset values that depend on parameters are TARGET0 = TARGET2 = 5 * 2^(OUT_W - 6) and TARGET1 = 2 * TARGET0 (20, 40 and 20 at the default, the detector's target of 1/4, 1/2 and 1/4 at a peak of 0.625 of full scale), SM_LEN = 32 and SYNC_THRESH = 55 * TARGET0 (1,100 at the default), READ_BEATS_MAX = N_BITS / 8 + 1,024 (5,584 at the default), and COEF[i] and COEF_LIVE[i] = 2^COEF_FRAC at MAIN_TAP and 0 elsewhere (sign-extended in COEF_LIVE).
+The reset values that depend on parameters are TARGET0 = TARGET2 = 5 * 2^(OUT_W - 6) and TARGET1 = 2 * TARGET0 (20, 40 and 20 at the default, the detector's target of 1/4, 1/2 and 1/4 at a peak of 0.625 of full scale), SM_LEN = 32 and SYNC_THRESH = 55 * TARGET0 (1,100 at the default), READ_BEATS_MAX = N_BITS / 8 + 1,024 (5,584 at the default), and COEF[i] and COEF_LIVE[i] = R(i + 6 - MAIN_TAP) with the table R(0) to R(13) = (-4, -6, -1, 2, -112, 71, 364, 72, -112, 3, -2, -7, 0, -5), the MMSE set of the default channel at 14 taps, so every N_TAPS takes the taps around its MAIN_TAP (at the default -1, 2, -112, 71, 364, 72, -112, 3, -2, -7). COEF_LIVE is sign-extended, COEF reads back its COEF_W bits.
 
 Sampling at the first beat. FREQ_INIT, LOOP_GAIN, TARGET, ZPS, MODE, SYNC_PATTERN, SYNC_CTRL, LMS and READ_BEATS_MAX steer a read with the values they hold in the cycle its first beat is accepted. A write whose access phase is in that cycle takes effect at the edge that ends it, so it steers the next read.
 
@@ -262,7 +262,7 @@ COEF_LOAD. A write of CTRL with COEF_LOAD in access cycle t makes a load pending
 
 Timing. The read data and PSLVERR of an access are formed in its setup phase and held for its access phase, so a read returns the value the register holds in the setup cycle. A write takes effect at the clock edge that ends its access phase.
 
-Counters. A read is counted in the cycle after its last output beat is accepted, in each counter whose outcome it has, so a read access whose setup cycle is two or more cycles after that acceptance includes it. A CLEAR in access cycle t sets every counter to the reads counted in cycle t, which are kept. The counters wrap at 2^32. CLEAR leaves the readback registers as they are.
+Counters. A read is counted in READ_COUNT, SYNC_MISS_COUNT and SHORT_READ_COUNT in the cycle after its last output beat is accepted, so a read access whose setup cycle is two or more cycles after that acceptance includes it. A read closed at READ_BEATS_MAX is counted in LENGTH_ERROR_COUNT in the cycle after its closing input beat is accepted, because its sector can leave before the read has ended at the input. A CLEAR in access cycle t sets every counter to the reads counted in cycle t, which are kept. The counters wrap at 2^32. CLEAR leaves the readback registers as they are.
 
 Reset
 -----
@@ -272,9 +272,9 @@ Reset
 Throughput and latency
 ----------------------
 
-At most one interpolated beat is formed a cycle and at most one input beat is taken a cycle. When T > 1 an output bubble appears now and then, and when T < 1 ``s_axis_tready`` drops now and then. With 200 back-to-back reads of the default format, input never idle and output never held, ``s_axis_tready`` is high in at least 99% of the cycles with the ADC 0.2% faster than the bit rate, and ``m_axis_tvalid`` is high in at least 99% of the cycles of the DATA beats with it 0.2% slower. An output beat that carries a data sample leaves at most 64 cycles after the input beat that holds the last ADC sample its interpolation uses is accepted, output never held.
+At most one interpolated beat is formed a cycle and at most one input beat is taken a cycle. When T > 1 an output bubble appears now and then, and when T < 1 ``s_axis_tready`` drops now and then. With 200 back-to-back reads of the default format, input never idle and output never held, ``s_axis_tready`` is high in at least 99% of the cycles with the ADC 0.2% faster than the bit rate, and ``m_axis_tvalid`` is high in at least 99% of the cycles of the DATA beats with it 0.2% slower. An output beat that carries a data sample leaves at most 64 cycles after the input beat that holds the last ADC sample its interpolation uses is accepted, output never held. The last beat of a short read can wait longer, because its tlast is known only once the read has ended at the input.
 
 Default read format
 -------------------
 
-The defaults of the registers fit this format, which the C model writes: a preamble of 1,024 bits of the pattern 1100 repeated, ending in 00, the 32-bit mark 0xD3638F33 (bit 0 first), N_BITS data bits and a tail of 64 bits. The read gate opens at a random bit of the first 256 bits of the preamble and closes at the end of the tail. With the defaults M_J = 72, M_S = 96, and the mark is searched for in beats 96 to 143.
+The defaults of the registers fit this format, which the C model writes: a preamble of 2,048 bits of the pattern 1100 repeated, ending in 00, the 32-bit mark 0xD3638F33 (bit 0 first), N_BITS data bits and a tail of 64 bits. The read gate opens at a random bit of the first 256 bits of the preamble and closes at the end of the tail. With the defaults M_J = 136 and M_S = 208, the mark is searched for in beats 208 to 271, and at T = 1 it ends in beats 228 to 260. The long preamble lets the ZPS gap of 64 beats and 72 ACQ beats act before the earliest mark. With 1,024 bits no setting locked without marks at the wrong bit in about 1% of reads in the model's lock runs. The reset coefficients find the mark of this format on the channel of PW50/T = 2 that the C model writes.

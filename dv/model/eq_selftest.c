@@ -298,8 +298,10 @@ static void test_registers(void) {
   EXPECT(brd_eq_dpi_read(0x014, &data) == 0 && data == 0x142814, "TARGET reset");
   EXPECT(brd_eq_dpi_read(0x024, &data) == 0 && data == (1100 << 16 | 32), "SYNC_CTRL reset");
   EXPECT(brd_eq_dpi_read(0x02C, &data) == 0 && data == 5584, "READ_BEATS_MAX reset");
-  EXPECT(brd_eq_dpi_read(0x110, &data) == 0 && data == 256, "COEF[4] reset");
-  EXPECT(brd_eq_dpi_read(0x210, &data) == 0 && data == 256, "COEF_LIVE[4] reset");
+  EXPECT(brd_eq_dpi_read(0x110, &data) == 0 && data == 364, "COEF[4] reset");
+  EXPECT(brd_eq_dpi_read(0x210, &data) == 0 && data == 364, "COEF_LIVE[4] reset");
+  EXPECT(brd_eq_dpi_read(0x10C, &data) == 0 && data == 71, "COEF[3] reset");
+  EXPECT(brd_eq_dpi_read(0x108, &data) == 0 && data == 0x390, "COEF[2] reset");
   EXPECT(brd_eq_dpi_read(0x040, &data) == 0 && data == 0x100000, "FINAL_T reset");
   EXPECT(brd_eq_dpi_read(0x004, &data) == 0 && data == 0, "CTRL reads 0");
   EXPECT(brd_eq_dpi_read(0x002, &data) == 1 && data == 0, "unaligned read");
@@ -339,7 +341,8 @@ static void test_registers(void) {
   EXPECT(brd_eq_dpi_read(0x014, &data) == 0 && data == (5 | 10 << 8 | 5 << 16), "TARGET at OUT_W 6");
   EXPECT(brd_eq_dpi_read(0x024, &data) == 0 && data == (275 << 16 | 32), "SYNC_THRESH at OUT_W 6");
   EXPECT(brd_eq_dpi_read(0x02C, &data) == 0 && data == 1032, "READ_BEATS_MAX at N_BITS 64");
-  EXPECT(brd_eq_dpi_read(0x208, &data) == 0 && data == 256, "COEF_LIVE[2] at N_TAPS 6");
+  EXPECT(brd_eq_dpi_read(0x208, &data) == 0 && data == 364, "COEF_LIVE[2] at N_TAPS 6");
+  EXPECT(brd_eq_dpi_read(0x200, &data) == 0 && data == (uint32_t)-112, "COEF_LIVE[0] at N_TAPS 6");
   EXPECT(brd_eq_dpi_read(0x118, &data) == 1, "COEF[6] is unmapped at N_TAPS 6");
 #undef EXPECT
   report(ok, "register file, reset values, strobes and PSLVERR", detail);
@@ -405,8 +408,8 @@ static void test_dpi_reads(void) {
   brd_eq_dpi_count(1);
 
   /* Short read, closed as a length error */
-  beats = brd_eq_dpi_channel(2, 13, 1.0, 2.0, 40.0, 0.5, 0, 36480, 64, 200, 1);
-  brd_eq_dpi_write(0x02C, 200, 15);
+  beats = brd_eq_dpi_channel(2, 13, 1.0, 2.0, 40.0, 0.5, 0, 36480, 64, 320, 1);
+  brd_eq_dpi_write(0x02C, 320, 15);
   brd_eq_dpi_start(2, 0x66);
   brd_eq_dpi_run(2, beats, 1);
   brd_eq_dpi_outcome(2, words);
@@ -444,7 +447,7 @@ static void test_lms_holds(void) {
   int i;
 
   open_with_mmse(20.0, coef);
-  brd_eq_dpi_write(0x028, 0x0401, 15);
+  brd_eq_dpi_write(0x028, 0x0201, 15);
   for (read = 0; read < 3; read++) {
     int beats = brd_eq_dpi_channel(read, 20 + read, 1.0, 2.0, 20.0, 0.5, -1, 4096, 64, 0, 1);
     brd_eq_dpi_start(read, read);

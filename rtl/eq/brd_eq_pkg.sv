@@ -134,9 +134,9 @@ package brd_eq_pkg;
 
   // Reset values that do not depend on parameters
   localparam logic [31:0] RESET_FREQ_INIT = 32'h0010_0000;
-  localparam logic [31:0] RESET_LOOP_GAIN = 32'h0E0A_0A08;
-  localparam logic [31:0] RESET_ZPS = 32'h0004_0508;
-  localparam logic [31:0] RESET_MODE = 32'h0030_0018;
+  localparam logic [31:0] RESET_LOOP_GAIN = 32'h0B07_0A08;
+  localparam logic [31:0] RESET_ZPS = 32'h0000_0610;
+  localparam logic [31:0] RESET_MODE = 32'h0040_0048;
   localparam logic [31:0] RESET_SYNC_PATTERN = 32'hD363_8F33;
   localparam logic [31:0] RESET_LMS = 32'h0000_0800;
   localparam int SYNC_THRESH_PER_TARGET0 = 55;
@@ -145,6 +145,19 @@ package brd_eq_pkg;
   // Reset target taps at a peak of 0.625 of full scale
   function automatic int target0_reset(input int out_w);
     return 5 << (out_w - 6);
+  endfunction
+
+  // Reset FIR set, the MMSE set of a PW50/T = 2 channel at 14 taps. A block
+  // with fewer taps takes the taps around its MAIN_TAP, so the largest tap
+  // always lands on MAIN_TAP.
+  localparam int RESET_COEF_TAPS = 14;
+  localparam int RESET_COEF_CENTRE = 6;
+  localparam int RESET_COEF_TABLE[RESET_COEF_TAPS] = '{
+      -4, -6, -1, 2, -112, 71, 364, 72, -112, 3, -2, -7, 0, -5
+  };
+
+  function automatic logic [COEF_W-1:0] coef_reset(input int n_taps, input int tap);
+    return COEF_W'(RESET_COEF_TABLE[tap+RESET_COEF_CENTRE-(n_taps-1)/2]);
   endfunction
 
 endpackage

@@ -43,10 +43,8 @@ module brd_eq_regs
 
   localparam int COUNT_W = 32;
   localparam int TAP_INDEX_W = 6;
-  localparam int MAIN_TAP = (N_TAPS - 1) / 2;
   localparam int TARGET0_RESET = target0_reset(OUT_W);
   localparam int READ_BEATS_RESET = N_BITS / SAMPLES_PER_BEAT + READ_BEATS_EXTRA;
-  localparam logic [COEF_W-1:0] COEF_ONE = COEF_W'(1 << COEF_FRAC);
 
   // Fields
   localparam int CTRL_COEF_LOAD = 0;
@@ -305,7 +303,7 @@ module brd_eq_regs
   for (genvar tap = 0; tap < N_TAPS; tap++) begin : gen_shadow
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        shadow_coef[tap] <= (tap == MAIN_TAP) ? COEF_ONE : '0;
+        shadow_coef[tap] <= coef_reset(N_TAPS, tap);
       end else if (coef_write[tap]) begin
         shadow_coef[tap] <= merged[COEF_W-1:0];
       end
@@ -407,7 +405,7 @@ module brd_eq_regs
   for (genvar tap = 0; tap < N_TAPS; tap++) begin : gen_live
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        live_coef[tap] <= (tap == MAIN_TAP) ? COEF_ONE : '0;
+        live_coef[tap] <= coef_reset(N_TAPS, tap);
       end else if (out_regs_done && out_regs_found) begin
         live_coef[tap] <= out_regs_coef[tap];
       end

@@ -76,6 +76,7 @@ int brd_eq_cfg_set(brd_eq_cfg_t *cfg, int adc_w, int out_w, int n_taps, int inte
                    int n_bits);
 void brd_eq_cfg_default(brd_eq_cfg_t *cfg);
 int brd_eq_target0_reset(const brd_eq_cfg_t *cfg);
+int brd_eq_coef_reset(const brd_eq_cfg_t *cfg, int tap);
 
 /* Register values that steer one read, as sampled at its first beat */
 typedef struct {

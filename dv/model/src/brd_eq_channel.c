@@ -27,7 +27,7 @@ void brd_eq_channel_default(brd_eq_channel_t *channel, const brd_eq_cfg_t *cfg, 
   channel->jitter_share = 0.5;
   channel->gain = 0.625 * (double)(1 << (cfg->adc_w - 1));
   channel->gate = -1;
-  channel->preamble_bits = 1024;
+  channel->preamble_bits = 2048;
   channel->mark_pattern = 0xD3638F33u;
   channel->mark_len = 32;
   channel->mark = 1;

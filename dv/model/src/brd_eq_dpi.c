@@ -27,7 +27,7 @@ static brd_eq_cfg_t eq_cfg;
 static int eq_ready;
 static brd_eq_regs_t eq_regs;
 static brd_eq_live_t eq_live;
-static int eq_preamble_bits = 1024;
+static int eq_preamble_bits = 2048;
 static eq_slot_t eq_slots[BRD_EQ_SLOTS];
 
 static eq_slot_t *get_slot(int slot, const char *caller) {
@@ -72,7 +72,7 @@ int brd_eq_dpi_open(int adc_w, int out_w, int n_taps, int interp_taps, int n_bit
     return -1;
   }
   eq_ready = 1;
-  eq_preamble_bits = 1024;
+  eq_preamble_bits = 2048;
   brd_eq_dpi_reset();
   return 0;
 }

@@ -202,7 +202,9 @@ static int reserve(brd_eq_read_t *read, int beats) {
 /* Live coefficients */
 void brd_eq_live_reset(const brd_eq_cfg_t *cfg, brd_eq_live_t *live) {
   memset(live, 0, sizeof(*live));
-  live->acc[cfg->main_tap] = ldexp(1.0, BRD_EQ_COEF_FRAC + BRD_EQ_LMS_FRAC);
+  int i;
+
+  for (i = 0; i < cfg->n_taps; i++) live->acc[i] = ldexp((double)brd_eq_coef_reset(cfg, i), BRD_EQ_LMS_FRAC);
 }
 
 static void apply_update(const brd_eq_cfg_t *cfg, const arith_t *arith, brd_eq_live_t *live,

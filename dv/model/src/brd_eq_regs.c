@@ -26,6 +26,11 @@ void brd_eq_cfg_default(brd_eq_cfg_t *cfg) { brd_eq_cfg_set(cfg, 7, 8, 10, 6, 36
 
 int brd_eq_target0_reset(const brd_eq_cfg_t *cfg) { return 5 << (cfg->out_w - 6); }
 
+/* Reset FIR set, the 14-tap MMSE set of PW50/T = 2 centred on MAIN_TAP */
+static const int coef_reset_table[14] = {-4, -6, -1, 2, -112, 71, 364, 72, -112, 3, -2, -7, 0, -5};
+
+int brd_eq_coef_reset(const brd_eq_cfg_t *cfg, int tap) { return coef_reset_table[tap + 6 - cfg->main_tap]; }
+
 /* Reset values */
 void brd_eq_regs_reset(const brd_eq_cfg_t *cfg, brd_eq_regs_t *regs) {
   uint32_t target0 = (uint32_t)brd_eq_target0_reset(cfg);
@@ -33,16 +38,19 @@ void brd_eq_regs_reset(const brd_eq_cfg_t *cfg, brd_eq_regs_t *regs) {
 
   memset(regs, 0, sizeof(*regs));
   regs->freq_init = 0x100000u;
-  regs->loop_gain = 0x0E0A0A08u;
+  regs->loop_gain = 0x0B070A08u;
   regs->target = target0 | (2u * target0) << 8 | target0 << 16;
-  regs->zps = 0x00040508u;
-  regs->mode = 0x00300018u;
+  regs->zps = 0x00000610u;
+  regs->mode = 0x00400048u;
   regs->sync_pattern = 0xD3638F33u;
   regs->sync_ctrl = 32u | (55u * target0) << 16;
   regs->lms = 0x00000800u;
   regs->read_beats_max = (uint32_t)(cfg->n_bits / 8 + 1024);
-  regs->coef[cfg->main_tap] = 1u << BRD_EQ_COEF_FRAC;
-  regs->coef_live[cfg->main_tap] = 1 << BRD_EQ_COEF_FRAC;
+  for (i = 0; i < cfg->n_taps; i++) {
+    int value = brd_eq_coef_reset(cfg, i);
+    regs->coef[i] = (uint32_t)value & ((1u << BRD_EQ_COEF_W) - 1u);
+    regs->coef_live[i] = value;
+  }
   for (i = 0; i < 4; i++) regs->count[i] = 0;
   regs->final_t = 0x100000u;
 }
