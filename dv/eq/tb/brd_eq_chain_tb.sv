@@ -15,6 +15,7 @@ module brd_eq_chain_tb;
   localparam real JITTER_SHARE = 0.5;
   localparam real PERIOD_SPREAD = 0.002;
   localparam int REPORT_LIMIT = 8;
+  localparam int MISMATCH_LIMIT = 40;
   localparam int CYCLES_PER_SECTOR = 50_000;
   localparam int BANK_AFTER_FIRST_COMMIT = 1;
 
@@ -291,6 +292,17 @@ module brd_eq_chain_tb;
         end
       end
     end
+  end
+
+  // The MMSE set again, into the middle read, after LMS has moved the live
+  // set for a few reads
+  initial begin
+    wait (running);
+    if (reload_read != 0) begin
+      wait (first_beats_taken == reload_read);
+      apb_write(1'b1, brd_eq_pkg::REG_CTRL, 32'h1);
+    end
+    reload_written = 1'b1;
   end
 
   // Link gates. A gate closes only while its link offers nothing that
@@ -671,29 +683,26 @@ module brd_eq_chain_tb;
     while (status[0] === 1'b1);
     if (status[1] !== 1'(BANK_AFTER_FIRST_COMMIT)) test_fail("the commit went to another bank");
 
-    // The MMSE set again, into the middle read, after LMS has moved the
-    // live set for a few reads
     running = 1'b1;
-    if (reload_read != 0) begin
-      wait (first_beats_taken == reload_read);
-      apb_write(1'b1, brd_eq_pkg::REG_CTRL, 32'h1);
-    end
-    reload_written = 1'b1;
-    while (!scoreboard.empty() && scoreboard.error_count <= 20) @(posedge clk);
+    while (!scoreboard.empty() && scoreboard.error_count <= MISMATCH_LIMIT &&
+           sample_errors + symbol_errors <= MISMATCH_LIMIT)
+      @(posedge clk);
     repeat (10) @(posedge clk);
 
-    // Read-back of the last read and the counters
-    brd_eq_tb_pkg::brd_eq_dpi_read_open(0);
-    for (int read = 0; read < sectors; read++) begin
-      brd_eq_tb_pkg::brd_eq_dpi_latch(read);
-      brd_eq_tb_pkg::brd_eq_dpi_count(read);
+    // Read-back of the last read and the counters, once the streams match
+    if (sample_errors + symbol_errors == 0 && scoreboard.empty()) begin
+      brd_eq_tb_pkg::brd_eq_dpi_read_open(0);
+      for (int read = 0; read < sectors; read++) begin
+        brd_eq_tb_pkg::brd_eq_dpi_latch(read);
+        brd_eq_tb_pkg::brd_eq_dpi_count(read);
+      end
+      eq_check(brd_eq_pkg::REG_READ_COUNT);
+      eq_check(brd_eq_pkg::REG_SYNC_MISS_COUNT);
+      eq_check(brd_eq_pkg::REG_FINAL_T);
+      eq_check(brd_eq_pkg::REG_ZPS_PHASE);
+      for (int i = 0; i < brd_eq_tb_cfg_pkg::CFG_N_TAPS; i++)
+        eq_check(brd_eq_pkg::REG_COEF_LIVE + 12'(4 * i));
     end
-    eq_check(brd_eq_pkg::REG_READ_COUNT);
-    eq_check(brd_eq_pkg::REG_SYNC_MISS_COUNT);
-    eq_check(brd_eq_pkg::REG_FINAL_T);
-    eq_check(brd_eq_pkg::REG_ZPS_PHASE);
-    for (int i = 0; i < brd_eq_tb_cfg_pkg::CFG_N_TAPS; i++)
-      eq_check(brd_eq_pkg::REG_COEF_LIVE + 12'(4 * i));
 
     if (sample_errors != 0 || sample_expected.size() != 0)
       test_fail($sformatf("%0d equalizer mismatches, %0d equalizer beats missing", sample_errors,
