@@ -17,12 +17,9 @@ module brd_eq_chain_tb;
   localparam int REPORT_LIMIT = 8;
   localparam int MISMATCH_LIMIT = 40;
   localparam int CYCLES_PER_SECTOR = 50_000;
+  localparam logic [31:0] CHAIN_LMS = 32'h0000_0801;
   localparam int BANK_AFTER_FIRST_COMMIT = 1;
 
-  // Loop settings of the lock runs that lose the fewest reads
-  localparam logic [31:0] CHAIN_LOOP_GAIN = 32'h0B07_0A08;
-  localparam logic [31:0] CHAIN_ZPS = 32'h0000_0510;
-  localparam logic [31:0] CHAIN_LMS = 32'h0000_0801;
 
   // Detector SNR reference: target energy at a peak of 80 LSB
   localparam real TARGET_ENERGY = 2400.0;
@@ -633,10 +630,8 @@ module brd_eq_chain_tb;
     #2 rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
-    // Equalizer set-up: loop settings, then the MMSE set loaded into the
-    // first read, because the reset set finds no mark on this channel
-    eq_write(brd_eq_pkg::REG_LOOP_GAIN, CHAIN_LOOP_GAIN);
-    eq_write(brd_eq_pkg::REG_ZPS, CHAIN_ZPS);
+    // Equalizer set-up: LMS on, and the MMSE set of this SNR loaded into
+    // the first read
     eq_write(brd_eq_pkg::REG_LMS, CHAIN_LMS);
     for (int i = 0; i < brd_eq_tb_cfg_pkg::CFG_N_TAPS; i++)
       eq_write(brd_eq_pkg::REG_COEF + 12'(4 * i), 32'(coef[i]) & 32'h3FF);
