@@ -311,6 +311,7 @@ module brd_eq_out
   // beat gives its credit back, and so does every beat taken from m_axis.
   logic [CREDIT_W-1:0] reserved;
   logic [CREDIT_W-1:0] reserved_next;
+  logic credit;
   logic retire;
   logic fire;
 
@@ -323,15 +324,31 @@ module brd_eq_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved <= '0;
-      out_nco_ready <= 1'b0;
+      credit <= 1'b0;
     end else begin
       reserved <= reserved_next;
-      out_nco_ready <= reserved_next < CREDIT_W'(DEPTH);
+      credit <= reserved_next < CREDIT_W'(DEPTH);
     end
   end
 
+  // The flops come out of a random power-up state only at the reset's first
+  // edge when the reset was already low, so the reset also masks the credit
+  // and the output valid.
+  assign out_nco_ready = rst_n && credit;
+
   // Output queue
+  // The last beat of a found sector waits at the head until its read-back set
+  // has arrived, which can trail the beat by a few cycles, so the registers
+  // take the read's own values at the done.
   entry_t head;
+  logic head_valid;
+  logic head_ready;
+  logic head_open;
+  logic [READ_SLOTS-1:0] readback_seen;
+
+  assign head_open = !head.last || !head.found || readback_seen[head.read];
+  assign m_axis_tvalid = rst_n && head_valid && head_open;
+  assign head_ready = m_axis_tready && head_open;
 
   brd_eq_out_fifo #(
       .DEPTH(DEPTH),
@@ -341,9 +358,9 @@ module brd_eq_out
       .rst_n     (rst_n),
       .push_valid(push_valid),
       .push_entry(push_entry),
-      .head_valid(m_axis_tvalid),
+      .head_valid(head_valid),
       .head_entry(head),
-      .head_ready(m_axis_tready)
+      .head_ready(head_ready)
   );
 
   assign m_axis_tdata = head.samples;
@@ -357,9 +374,23 @@ module brd_eq_out
   logic [ANGLE_W-1:0] delta_store[READ_SLOTS];
 
   for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : gen_store
+    logic coef_arrive;
+    logic slot_freed;
+
+    assign coef_arrive = lms_out_valid && lms_out_read == READ_ID_W'(slot);
+    assign slot_freed = out_in_release && out_in_release_read == READ_ID_W'(slot);
+
     always_ff @(posedge clk) begin
-      if (lms_out_valid && lms_out_read == READ_ID_W'(slot)) begin
+      if (coef_arrive) begin
         coef_store[slot] <= lms_out_coef;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        readback_seen[slot] <= 1'b0;
+      end else if (coef_arrive || slot_freed) begin
+        readback_seen[slot] <= coef_arrive;
       end
     end
 
