@@ -1,6 +1,6 @@
 // Read framing and parameter slots. Each read takes the next of READ_SLOTS
-// slots in turn at its first beat, where the register values and, with a
-// pending COEF_LOAD, the shadow coefficients are copied into it. The slot is
+// slots in turn at its first beat, where the register values, the pending
+// COEF_LOAD flag and the shadow coefficients are copied into it. The slot is
 // held until the output unit releases it, and a first beat waits while its
 // slot is still held. Accepted beats pass through one register to the NCO.
 module brd_eq_in
@@ -126,8 +126,10 @@ module brd_eq_in
       end
     end
 
+    // The set is copied with or without a load, so a slot never holds
+    // unknown coefficients once a read has used it.
     always_ff @(posedge clk) begin
-      if (slot_taken && regs_in_load_pending) begin
+      if (slot_taken) begin
         in_units_load_coef[slot] <= regs_in_shadow;
       end
     end
