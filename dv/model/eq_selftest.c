@@ -421,6 +421,7 @@ static void test_dpi_reads(void) {
              words[BRD_EQ_OUT_DATA]);
   }
   brd_eq_dpi_count(2);
+  brd_eq_dpi_count_length();
   brd_eq_dpi_read(0x030, &data);
   ok = ok && data == 2;
   brd_eq_dpi_read(0x034, &data);

@@ -21,6 +21,7 @@ module brd_eq_in
     input  logic            [              N_TAPS-1:0][COEF_W-1:0] regs_in_shadow,
     output logic                                                  in_regs_load_taken,
     output logic                                                  in_regs_read_open,
+    output logic                                                  in_regs_length_error,
     output brd_eq_params_t  [          READ_SLOTS-1:0]            in_units_params,
     output logic            [          READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] in_units_load_coef,
     input  logic                                                  out_in_release,
@@ -82,6 +83,7 @@ module brd_eq_in
   end
 
   assign in_regs_read_open = read_active;
+  assign in_regs_length_error = accept && at_limit && !s_axis_tlast;
 
   // Slot ownership
   always_ff @(posedge clk or negedge rst_n) begin

@@ -42,7 +42,6 @@ module brd_eq_out
     output logic                                                out_regs_found,
     output logic                                                out_regs_short,
     output logic                                                out_regs_miss,
-    output logic                                                out_regs_length_error,
     output logic           [          N_TAPS-1:0][  COEF_W-1:0] out_regs_coef,
     output logic           [        PERIOD_W-1:0]               out_regs_period,
     output logic signed    [         ANGLE_W-1:0]               out_regs_phase,
@@ -70,7 +69,6 @@ module brd_eq_out
     logic end_token;
     logic [READ_ID_W-1:0] read;
     logic [BEAT_W-1:0] beat;
-    logic length_error;
     logic [PERIOD_W-1:0] period;
   } item_t;
 
@@ -94,7 +92,6 @@ module brd_eq_out
     fir_item.end_token = fir_units_beat.end_token;
     fir_item.read = fir_units_beat.read;
     fir_item.beat = fir_units_beat.beat;
-    fir_item.length_error = fir_units_beat.length_error;
     fir_item.period = fir_units_beat.period;
   end
 
@@ -422,25 +419,12 @@ module brd_eq_out
   // Slot release
   // A sector that is complete can be taken before its read has closed, and
   // the slot is freed only once both have happened, so a read still being
-  // drained never loses its parameters. The length error is known only at the
-  // close and is reported with the release.
+  // drained never loses its parameters.
   logic [READ_SLOTS-1:0] closed;
   logic [READ_SLOTS-1:0] taken;
-  logic [READ_SLOTS-1:0] length_error;
-  logic read_length_error;
   logic release_on_take;
   logic release_on_close;
-  logic close_length_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_length_error <= 1'b0;
-    end else if (exit_valid) begin
-      read_length_error <= !exit_item.end_token && (read_length_error || exit_item.length_error);
-    end
-  end
-
-  assign close_length_error = read_length_error || exit_item.length_error;
   assign release_on_take = out_regs_done &&
       (closed[head.read] || (exit_end && exit_item.read == head.read));
   assign release_on_close = exit_end && taken[exit_item.read];
@@ -458,7 +442,6 @@ module brd_eq_out
       if (!rst_n) begin
         closed[slot] <= 1'b0;
         taken[slot] <= 1'b0;
-        length_error[slot] <= 1'b0;
       end else begin
         if (release_here || close_here) begin
           closed[slot] <= !release_here;
@@ -466,17 +449,11 @@ module brd_eq_out
         if (release_here || take_here) begin
           taken[slot] <= !release_here;
         end
-        if (close_here) begin
-          length_error[slot] <= close_length_error;
-        end
       end
     end
   end
 
   assign out_in_release = release_on_take || release_on_close;
   assign out_in_release_read = release_on_take ? head.read : exit_item.read;
-  assign out_regs_length_error = out_in_release &&
-      (release_on_close || (exit_end && exit_item.read == head.read) ?
-      close_length_error : length_error[head.read]);
 
 endmodule

@@ -2,7 +2,8 @@
 // decoded in the setup phase from the addressed register and the write data
 // merged under the strobes, and a write that it accepted lands at the end of
 // its access phase. The live values steer the read whose first beat is
-// accepted next, and the counters take each read in the cycle after its done.
+// accepted next. The counters take each read in the cycle after its done, or
+// a length error in the cycle after the read's closing input beat.
 module brd_eq_regs
   import brd_eq_pkg::*;
 #(
@@ -30,11 +31,11 @@ module brd_eq_regs
     output logic           [N_TAPS-1:0][COEF_W-1:0]  regs_in_shadow,
     input  logic                                     in_regs_load_taken,
     input  logic                                     in_regs_read_open,
+    input  logic                                     in_regs_length_error,
     input  logic                                     out_regs_done,
     input  logic                                     out_regs_found,
     input  logic                                     out_regs_short,
     input  logic                                     out_regs_miss,
-    input  logic                                     out_regs_length_error,
     input  logic           [N_TAPS-1:0][COEF_W-1:0]  out_regs_coef,
     input  logic           [PERIOD_W-1:0]            out_regs_period,
     input  logic signed    [ANGLE_W-1:0]             out_regs_phase,
@@ -350,8 +351,9 @@ module brd_eq_regs
   assign regs_in_shadow = shadow_coef;
 
   // Read outcomes
-  // Each read is counted in the cycle after its done, and a clear keeps the
-  // reads counted in its own cycle.
+  // Each read is counted in the cycle after its done, a length error in the
+  // cycle after its closing input beat, and a clear keeps the reads counted in
+  // its own cycle.
   typedef enum int {
     COUNT_READ,
     COUNT_SYNC_MISS,
@@ -370,7 +372,7 @@ module brd_eq_regs
       count_event[COUNT_READ] <= out_regs_done && out_regs_found;
       count_event[COUNT_SYNC_MISS] <= out_regs_done && out_regs_miss;
       count_event[COUNT_SHORT_READ] <= out_regs_done && out_regs_found && out_regs_short;
-      count_event[COUNT_LENGTH_ERROR] <= out_regs_length_error;
+      count_event[COUNT_LENGTH_ERROR] <= in_regs_length_error;
     end
   end
 

@@ -51,6 +51,7 @@ module brd_eq_top
   logic [N_TAPS-1:0][COEF_W-1:0] regs_in_shadow;
   logic in_regs_load_taken;
   logic in_regs_read_open;
+  logic in_regs_length_error;
 
   // Parameter slots of the reads in flight
   brd_eq_params_t [READ_SLOTS-1:0] in_units_params;
@@ -113,7 +114,6 @@ module brd_eq_top
   logic out_regs_found;
   logic out_regs_short;
   logic out_regs_miss;
-  logic out_regs_length_error;
   logic [N_TAPS-1:0][COEF_W-1:0] out_regs_coef;
   logic [PERIOD_W-1:0] out_regs_period;
   logic signed [ANGLE_W-1:0] out_regs_phase;
@@ -142,6 +142,7 @@ module brd_eq_top
       .regs_in_shadow     (regs_in_shadow),
       .in_regs_load_taken (in_regs_load_taken),
       .in_regs_read_open  (in_regs_read_open),
+      .in_regs_length_error(in_regs_length_error),
       .in_units_params    (in_units_params),
       .in_units_load_coef (in_units_load_coef),
       .out_in_release     (out_in_release),
@@ -294,7 +295,6 @@ module brd_eq_top
       .out_regs_found       (out_regs_found),
       .out_regs_short       (out_regs_short),
       .out_regs_miss        (out_regs_miss),
-      .out_regs_length_error(out_regs_length_error),
       .out_regs_coef        (out_regs_coef),
       .out_regs_period      (out_regs_period),
       .out_regs_phase       (out_regs_phase),
@@ -324,11 +324,11 @@ module brd_eq_top
       .regs_in_shadow       (regs_in_shadow),
       .in_regs_load_taken   (in_regs_load_taken),
       .in_regs_read_open    (in_regs_read_open),
+      .in_regs_length_error (in_regs_length_error),
       .out_regs_done        (out_regs_done),
       .out_regs_found       (out_regs_found),
       .out_regs_short       (out_regs_short),
       .out_regs_miss        (out_regs_miss),
-      .out_regs_length_error(out_regs_length_error),
       .out_regs_coef        (out_regs_coef),
       .out_regs_period      (out_regs_period),
       .out_regs_phase       (out_regs_phase),

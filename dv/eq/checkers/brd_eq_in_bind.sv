@@ -15,6 +15,7 @@ bind brd_eq_in brd_eq_in_checker #(
     .regs_in_shadow      (regs_in_shadow),
     .in_regs_load_taken  (in_regs_load_taken),
     .in_regs_read_open   (in_regs_read_open),
+    .in_regs_length_error(in_regs_length_error),
     .in_units_params     (in_units_params),
     .in_units_load_coef  (in_units_load_coef),
     .out_in_release      (out_in_release),

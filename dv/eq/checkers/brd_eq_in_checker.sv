@@ -17,6 +17,7 @@ module brd_eq_in_checker
     input logic            [              N_TAPS-1:0][COEF_W-1:0]            regs_in_shadow,
     input logic                                                              in_regs_load_taken,
     input logic                                                              in_regs_read_open,
+    input logic                                                              in_regs_length_error,
     input brd_eq_params_t  [          READ_SLOTS-1:0]                        in_units_params,
     input logic            [          READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] in_units_load_coef,
     input logic                                                              out_in_release,
@@ -125,6 +126,11 @@ module brd_eq_in_checker
   assert property (@(posedge clk) disable iff (!rst_n) in_regs_read_open == read_open)
   else $error("read open flag %0d, expected %0d", in_regs_read_open, read_open);
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_regs_length_error == (accept && beat_at_limit && !s_axis_tlast))
+  else $error("length error pulse %0d outside the closing beat of a read without tlast",
+              in_regs_length_error);
+
   // Parameter slots
   // A slot in use in the cycle before has had its write, so any change after
   // it is an overwrite.
@@ -169,6 +175,7 @@ module brd_eq_in_checker
   else $error("input stall without a held beat or a held slot");
 
   // Framing cases
+  cover property (@(posedge clk) disable iff (!rst_n) in_regs_length_error);
   cover property (@(posedge clk) disable iff (!rst_n) accept && beat_first && beat_end);
 
   cover property (@(posedge clk) disable iff (!rst_n)

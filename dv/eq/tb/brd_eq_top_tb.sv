@@ -236,6 +236,7 @@ module brd_eq_top_tb;
   int sectors_done;
   int sectors_dropped;
   int count_slot;
+  bit count_length;
   longint input_idle_cycles;
   longint output_held_cycles;
   longint ready_low_cycles;
@@ -283,6 +284,7 @@ module brd_eq_top_tb;
     beats_in = 0;
     beats_out = 0;
     count_slot = -1;
+    count_length = 1'b0;
     apb_setup_seen = 1'b0;
     out_held = 1'b0;
     started.delete();
@@ -414,6 +416,7 @@ module brd_eq_top_tb;
     bit out_fire;
     bit first_fire;
     int finished_slot;
+    bit closed_length;
     int error;
     int data;
 
@@ -463,6 +466,7 @@ module brd_eq_top_tb;
       out_fire = m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1;
       first_fire = 1'b0;
       finished_slot = -1;
+      closed_length = 1'b0;
 
       // APB setup phase, or an access phase that waited through a reset
       if (apb_psel === 1'b1 && (apb_penable !== 1'b1 || apb_repredict)) begin
@@ -552,6 +556,7 @@ module brd_eq_top_tb;
           read_open = 1'b1;
           if (in_beat == sector.beats) begin
             sector.last_in_cycle = cycle;
+            closed_length = sector.length_error;
             if (drive_beat == read.beats - 1) read.last_in_cycle = cycle;
             in_sector = -1;
             in_beat = 0;
@@ -598,6 +603,8 @@ module brd_eq_top_tb;
         count_cycle = cycle;
       end
       count_slot = finished_slot;
+      if (count_length) brd_eq_dpi_count_length();
+      count_length = closed_length;
       load_pending_seen = (model_register(REG_STATUS) & 32'h1) != 0;
 
       // No port moves while work is outstanding
@@ -759,7 +766,7 @@ module brd_eq_top_tb;
 
   function automatic bit all_done();
     return source_queue.size() == 0 && source_current < 0 && started.size() == 0 &&
-        in_sector < 0 && count_slot < 0;
+        in_sector < 0 && count_slot < 0 && !count_length;
   endfunction
 
   // Waits for every read to come back, reading the read-back registers

@@ -55,6 +55,7 @@ int brd_eq_dpi_trace(int slot, int m, int64_t *position, int *period, int *timin
                      int *mode, int *last_sample);
 void brd_eq_dpi_latch(int slot);
 void brd_eq_dpi_count(int slot);
+void brd_eq_dpi_count_length(void);
 
 /* Coefficients of an MMSE FIR in COEF format */
 int brd_eq_dpi_mmse(double pw50, double snr_db, double jitter_share, int *coef);

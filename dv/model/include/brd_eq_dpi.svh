@@ -11,6 +11,9 @@
 //   brd_eq_dpi_write  for an APB write in its access phase
 //   brd_eq_dpi_count  for a sector whose last output beat was accepted in
 //                     the cycle before
+//   brd_eq_dpi_count_length  for a read closed at READ_BEATS_MAX without
+//                     tlast, whose closing input beat was accepted in the
+//                     cycle before
 // brd_eq_dpi_run may be called any time after brd_eq_dpi_start, but runs
 // must follow the order of the starts. brd_eq_dpi_read_open gives the
 // model STATUS bit 1 as the testbench tracks it.
@@ -138,6 +141,7 @@ import "DPI-C" function int brd_eq_dpi_trace(
 );
 import "DPI-C" function void brd_eq_dpi_latch(input int slot);
 import "DPI-C" function void brd_eq_dpi_count(input int slot);
+import "DPI-C" function void brd_eq_dpi_count_length();
 
 // MMSE FIR of the channel at the default ADC gain, in COEF format,
 // N_TAPS entries used

@@ -319,8 +319,10 @@ void brd_eq_dpi_count(int slot) {
   else
     eq_regs.count[BRD_EQ_COUNT_SYNC_MISS]++;
   if (entry->read.short_read) eq_regs.count[BRD_EQ_COUNT_SHORT]++;
-  if (entry->read.length_error) eq_regs.count[BRD_EQ_COUNT_LENGTH]++;
 }
+
+/* A length error counts at the read's closing input beat, not with its sector */
+void brd_eq_dpi_count_length(void) { eq_regs.count[BRD_EQ_COUNT_LENGTH]++; }
 
 /* Coefficients of an MMSE FIR */
 int brd_eq_dpi_mmse(double pw50, double snr_db, double jitter_share, int *coef) {
