@@ -225,6 +225,10 @@ module brd_eq_back_tb
     end
   endtask
 
+  event zps_done;
+  event sync_done;
+  event regs_done;
+
   initial begin
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -235,17 +239,17 @@ module brd_eq_back_tb
     -> zps_done;
   end
 
-  event zps_done;
-  event sync_done;
-  event regs_done;
-
   `include "brd_eq_back_tb_sector.svh"
   `include "brd_eq_back_tb_regs.svh"
 
   initial begin
     @(regs_done);
     $display("back unit tests: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "back unit tests failed");
+    if (errors != 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "back unit tests failed");
+    end
+    $display("TEST PASSED");
     $finish;
   end
 

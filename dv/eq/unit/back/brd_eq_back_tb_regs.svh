@@ -46,11 +46,11 @@ brd_eq_regs #(
     .regs_in_shadow       (regs_shadow),
     .in_regs_load_taken   (load_taken),
     .in_regs_read_open    (read_open),
+    .in_regs_length_error (rlength),
     .out_regs_done        (rdone),
     .out_regs_found       (rfound),
     .out_regs_short       (rshort),
     .out_regs_miss        (rmiss),
-    .out_regs_length_error(rlength),
     .out_regs_coef        (rcoef),
     .out_regs_period      (rperiod),
     .out_regs_phase       (rphase),
@@ -123,6 +123,9 @@ task automatic pulse_done(input bit found, input bit short_read, input bit miss,
   rlength <= 1'b0;
 endtask
 
+// Reset coefficients of the 14-tap MMSE set, centred on entry 6
+localparam int RESET_COEF[14] = '{-4, -6, -1, 2, -112, 71, 364, 72, -112, 3, -2, -7, 0, -5};
+
 task automatic test_regs();
   logic [31:0] data;
   bit slverr;
@@ -149,17 +152,17 @@ task automatic test_regs();
   expect_read(REG_FREQ_INIT, 32'h0011_0000, 0);
   expect_write(REG_FREQ_INIT, 32'h0010_0000, 4'hF, 0);
   illegal = '{32'h0000_0020, 32'h0000_2000, 32'h8000_0000, 32'h0020_0000};
-  rw_case(REG_LOOP_GAIN, 32'h0E0A_0A08, 32'h1F01_1F02, illegal);
+  rw_case(REG_LOOP_GAIN, 32'h0B07_0A08, 32'h1F01_1F02, illegal);
   illegal = '{32'h0100_0000, 32'h8000_0000};
   rw_case(REG_TARGET, 32'h0014_2814, 32'h00EC_8101, illegal);
   illegal = '{32'h0000_0200, 32'h0000_0500, 32'h0000_0100, 32'h0000_0011 | 32'h700,
               32'h0000_0009 | 32'h200, 32'h0000_0020 | 32'h400, 32'h0100_0504, 32'h0000_0880};
-  rw_case(REG_ZPS, 32'h0004_0508, 32'h00FF_0710, illegal);
+  rw_case(REG_ZPS, 32'h0000_0610, 32'h00FF_0710, illegal);
   expect_write(REG_ZPS, 32'h0000_0204, 4'hF, 0);
   expect_read(REG_ZPS, 32'h0000_0204, 0);
-  expect_write(REG_ZPS, 32'h0004_0508, 4'hF, 0);
+  expect_write(REG_ZPS, 32'h0000_0610, 4'hF, 0);
   illegal = '{32'h0000_0400, 32'h03FF_0000 | 32'h0400_0000, 32'h0000_03FF};
-  rw_case(REG_MODE, 32'h0030_0018, 32'h03FF_03FF, illegal);
+  rw_case(REG_MODE, 32'h0040_0048, 32'h03FF_03FF, illegal);
   illegal = '{};
   rw_case(REG_SYNC_PATTERN, 32'hD363_8F33, 32'h1234_5678, illegal);
   illegal = '{32'h0001_0002, 32'h0001_0021, 32'h0000_0020, 32'h4001_0020, 32'h0001_0060,
@@ -170,10 +173,11 @@ task automatic test_regs();
   illegal = '{32'h0000_0000, 32'h0001_0000};
   rw_case(REG_READ_BEATS_MAX, 32'd5584, 32'h0000_FFFF, illegal);
   for (int tap = 0; tap < N_TAPS; tap++) begin
+    int reset_coef;
+    reset_coef = RESET_COEF[tap+6-(N_TAPS-1)/2];
     illegal = '{32'h0000_0400, 32'hFFFF_FFFF};
-    rw_case(REG_COEF + 12'(4 * tap), (tap == (N_TAPS - 1) / 2) ? 32'h100 : 32'h0, 32'h3FF,
-            illegal);
-    expect_read(REG_COEF_LIVE + 12'(4 * tap), (tap == (N_TAPS - 1) / 2) ? 32'h100 : 32'h0, 0);
+    rw_case(REG_COEF + 12'(4 * tap), 32'(reset_coef) & 32'h3FF, 32'h3FF, illegal);
+    expect_read(REG_COEF_LIVE + 12'(4 * tap), 32'(reset_coef), 0);
     expect_write(REG_COEF_LIVE + 12'(4 * tap), 0, 4'hF, 1);
   end
 
@@ -181,8 +185,8 @@ task automatic test_regs();
   expect_write(REG_SYNC_CTRL, 32'h0123_0011, 4'hF, 0);
   check(regs_params.sm_len == 6'd17 && regs_params.sync_thresh == 14'h123 &&
         regs_params.freq_init == 21'h10_0000 && regs_params.kp_acq == 5'd8 &&
-        regs_params.ki_trk == 5'd14 && regs_params.target1 == 8'd40 &&
-        regs_params.zps_gap_log2 == 3'd5 && regs_params.sync_beats == 10'd48 &&
+        regs_params.ki_trk == 5'd11 && regs_params.target1 == 8'd40 &&
+        regs_params.zps_gap_log2 == 3'd6 && regs_params.sync_beats == 10'd64 &&
         regs_params.read_beats_max == 16'd5584 && regs_params.lms_mu == 4'd8,
         "live parameters");
 
@@ -316,7 +320,7 @@ task automatic test_regs();
   psel <= 1'b0;
   penable <= 1'b0;
   @(posedge clk);
-  expect_read(REG_COEF + 12'(4 * 2), 0, 0);
+  expect_read(REG_COEF + 12'(4 * 2), 32'(RESET_COEF[2+6-(N_TAPS-1)/2]) & 32'h3FF, 0);
   expect_read(REG_READ_COUNT, 0, 0);
 endtask
 

@@ -25,7 +25,6 @@ logic done;
 logic done_found;
 logic done_short;
 logic done_miss;
-logic done_length_error;
 logic [N_TAPS-1:0][COEF_W-1:0] done_coef;
 logic [PERIOD_W-1:0] done_period;
 logic signed [ANGLE_W-1:0] done_phase;
@@ -77,7 +76,6 @@ brd_eq_out #(
     .out_regs_found       (done_found),
     .out_regs_short       (done_short),
     .out_regs_miss        (done_miss),
-    .out_regs_length_error(done_length_error),
     .out_regs_coef        (done_coef),
     .out_regs_period      (done_period),
     .out_regs_phase       (done_phase),
@@ -354,12 +352,9 @@ always @(posedge clk) begin
     end else begin
       check(release_read == READ_ID_W'(releasing[0].slot), $sformatf(
             "release of slot %0d, expected %0d", release_read, releasing[0].slot));
-      check(done_length_error == 1'(releasing[0].length_error), "length error with the release");
       slot_busy[releasing[0].slot] = 0;
       void'(releasing.pop_front());
     end
-  end else if (rst_n) begin
-    check(!done_length_error, "length error without a release");
   end
 end
 
