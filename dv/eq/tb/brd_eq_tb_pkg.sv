@@ -18,7 +18,7 @@ package brd_eq_tb_pkg;
   localparam int READ_BEATS_RESET = SECTOR_BEATS + READ_BEATS_EXTRA;
 
   // Default read format
-  localparam int PREAMBLE_BITS = 1024;
+  localparam int PREAMBLE_BITS = 2048;
   localparam int MARK_BITS = 32;
   localparam int TAIL_BITS = 64;
   localparam logic [31:0] WRITTEN_MARK = RESET_SYNC_PATTERN;

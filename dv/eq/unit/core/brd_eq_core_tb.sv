@@ -17,6 +17,8 @@ module brd_eq_core_tb;
   localparam int N_BITS = (CFG_N_BITS < 128) ? CFG_N_BITS : 128;
   localparam int X_W = ADC_W + 3;
   localparam int MAIN_TAP = (N_TAPS - 1) / 2;
+  // Reset coefficients, the 14-tap MMSE set centred on entry 6
+  localparam int RESET_COEF[14] = '{-4, -6, -1, 2, -112, 71, 364, 72, -112, 3, -2, -7, 0, -5};
   localparam int FIR_SHIFT = COEF_FRAC + 2 + ADC_W - OUT_W;
   localparam int HALF_PERIOD = 5;
   localparam int RESET_CYCLES = 4;
@@ -732,7 +734,7 @@ module brd_eq_core_tb;
     last_load_global = 0;
     carry_load = 0;
     for (int tap = 0; tap < N_TAPS; tap++) begin
-      acc[tap] = (tap == MAIN_TAP) ? (longint'(1) << (COEF_FRAC + LMS_FRAC)) : 0;
+      acc[tap] = longint'(RESET_COEF[tap+6-MAIN_TAP]) << LMS_FRAC;
     end
     for (int slot = 0; slot < READ_SLOTS; slot++) slot_read[slot] = null;
     rst_n <= 1'b1;
@@ -809,7 +811,7 @@ module brd_eq_core_tb;
     last_load_global = 0;
     carry_load = 0;
     for (int tap = 0; tap < N_TAPS; tap++) begin
-      acc[tap] = (tap == MAIN_TAP) ? (longint'(1) << (COEF_FRAC + LMS_FRAC)) : 0;
+      acc[tap] = longint'(RESET_COEF[tap+6-MAIN_TAP]) << LMS_FRAC;
     end
     rst_n = 1'b0;
     interp_fir_valid = 1'b0;

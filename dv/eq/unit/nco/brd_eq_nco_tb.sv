@@ -79,6 +79,7 @@ module brd_eq_nco_tb;
   logic [N_TAPS-1:0][COEF_W-1:0] regs_in_shadow;
   logic in_regs_load_taken;
   logic in_regs_read_open;
+  logic in_regs_length_error;
   brd_eq_params_t [READ_SLOTS-1:0] in_units_params;
   logic [READ_SLOTS-1:0][N_TAPS-1:0][COEF_W-1:0] in_units_load_coef;
   logic out_in_release;
@@ -122,6 +123,7 @@ module brd_eq_nco_tb;
       .regs_in_shadow      (regs_in_shadow),
       .in_regs_load_taken  (in_regs_load_taken),
       .in_regs_read_open   (in_regs_read_open),
+      .in_regs_length_error(in_regs_length_error),
       .in_units_params     (in_units_params),
       .in_units_load_coef  (in_units_load_coef),
       .out_in_release      (out_in_release),
@@ -706,6 +708,7 @@ module brd_eq_nco_tb;
     end
     if (failures == 0) begin
       $display("PASS brd_eq_nco_tb %0s", test_name);
+      $display("TEST PASSED");
     end else begin
       $error("FAIL brd_eq_nco_tb %0s: %0d mismatches", test_name, failures);
     end
