@@ -32,7 +32,7 @@ The front turns ADC beats into interpolated beats at the positions of the timing
 Read framing and parameter slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-brd_eq_in counts the beats of a read and closes it on tlast or on beat READ_BEATS_MAX - 1, with a length error in the second case unless tlast is also set. The limit is the value sampled at the first beat, so a write of READ_BEATS_MAX never cuts a read in flight. Every read takes the next of the READ_SLOTS = 4 parameter slots in turn at its first beat. In the cycle of that beat the register values, the tag and the pending COEF_LOAD flag are written into the slot, and with a pending load the shadow coefficients too. ``in_regs_load_taken`` is asserted in the same cycle, so the load is no longer pending from the next one. A slot stays in use until ``out_in_release`` names it. Reads leave the output in order, so the slots are freed in the order they were taken, and a first beat whose slot is still in use is held with ``s_axis_tready`` low. ``s_axis_tready`` also drops when the output register of brd_eq_in is full and the window does not take it. It is low in reset.
+brd_eq_in counts the beats of a read and closes it on tlast or on beat READ_BEATS_MAX - 1, with a length error in the second case unless tlast is also set. The limit is the value sampled at the first beat, so a write of READ_BEATS_MAX never cuts a read in flight. Every read takes the next of the READ_SLOTS = 4 parameter slots in turn at its first beat. In the cycle of that beat the register values, the tag, the pending COEF_LOAD flag and the shadow coefficients are written into the slot. The coefficients are copied even without a load, so a slot that a read has used never holds unknown values, and the LMS prepares its select from them a cycle ahead. ``in_regs_load_taken`` is asserted in the same cycle, so the load is no longer pending from the next one. A beat that closes a read at READ_BEATS_MAX without tlast asserts ``in_regs_length_error`` in the cycle it is accepted, and the register unit counts it. A slot stays in use until ``out_in_release`` names it. Reads leave the output in order, so the slots are freed in the order they were taken, and a first beat whose slot is still in use is held with ``s_axis_tready`` low. ``s_axis_tready`` also drops when the output register of brd_eq_in is full and the window does not take it. It is low in reset.
 
 The slot number is the read identifier that every later unit carries (``read`` in the beat record), and every unit reads its parameters from ``in_units_params[read]``. An accepted beat goes to the NCO through one register, with the slot, first, last and length-error flags.
 
@@ -284,18 +284,18 @@ Realignment. The sector starts at sample k_end + 1 = 8m_f + o + 1, so output bea
 
 Sector end. The N_BITS/8-th output beat carries tlast and closes the sector. When the end token arrives first, the kept beat still holds the 7 - o samples after the last output beat, and they leave as the last beat, padded with zeros. At o = 7 every output beat is a whole FIR beat and nothing is left over, so we cannot know that a beat is the last of a short sector until the next beat or the end token. Such a beat waits in a pending register for one of them. A read that found its mark in its last formed beat at o = 7 has no data sample and gets one zero beat, and a miss gets one zero beat with tlast. The outcome flags travel with the last beat of each sector.
 
-Queue and credit. The FIFO holds 64 entries and a registered head that drives m_axis, which a push into an empty queue reaches directly. Every beat and end token the NCO issues gives at most one output beat, the beat at a sector end included, because it is charged to the end token. The unit keeps one count of the beats and tokens issued and not yet retired, the pending beat and the beats queued. A token or beat that leaves the delay line without forming a new output beat retires its credit, and so does every beat taken from m_axis. ``out_nco_ready`` is a flop set when that count for the next cycle is below 64, so the queue never overflows, and in steady state about 20 beats are in flight from the NCO to the queue, well within the depth at one beat a cycle.
+Queue and credit. The FIFO holds 64 entries and a registered head that drives m_axis, which a push into an empty queue reaches directly. The reset also masks ``m_axis_tvalid`` and ``out_nco_ready``, because a flop that powers up at 1 while the reset is already low keeps its value until the first clock edge. Every beat and end token the NCO issues gives at most one output beat, the beat at a sector end included, because it is charged to the end token. The unit keeps one count of the beats and tokens issued and not yet retired, the pending beat and the beats queued. A token or beat that leaves the delay line without forming a new output beat retires its credit, and so does every beat taken from m_axis. ``out_nco_ready`` is a flop set when that count for the next cycle is below 64, so the queue never overflows, and in steady state about 20 beats are in flight from the NCO to the queue, well within the depth at one beat a cycle.
 
 Latency. A data beat leaves the FIR, passes the 8 delay stages, the push stage and the queue head, and is on m_axis 10 cycles after it was on ``fir_units_valid`` when the output is never held (one beat later at o = 7).
 
-Read-back and release. The coefficients from ``lms_out_*`` and phase and delta from ``zps_out_*`` are kept by read slot, and so is the period of each beat from m_f to m_f + N_BITS/8, so the last one written is T(m_d). They go to ``out_regs_*`` with ``out_regs_done`` in the cycle the sector's last beat is taken. A complete sector can be taken while its read is still being drained, so the slot is released (``out_in_release``) only once the last beat is taken and the end token has left the delay line. The length error of a read is known only at its end token, so ``out_regs_length_error`` comes with the release.
+Read-back and release. The coefficients from ``lms_out_*`` and phase and delta from ``zps_out_*`` are kept by read slot, and so is the period of each beat from m_f to m_f + N_BITS/8, so the last one written is T(m_d). They go to ``out_regs_*`` with ``out_regs_done`` in the cycle the sector's last beat is taken. The coefficient set of beat m_d leaves the timing detector only once the next item of the read has reached it, which can be a few cycles after the sector's last beat reaches the queue head. The last beat of a found sector is therefore held back from m_axis until its slot's set has arrived, so the registers never show the set of an older read in the same slot. With the input idle just after the beats that a full sector needs, this wait lasts until the read's next input beat. A complete sector can be taken while its read is still being drained, so the slot is released (``out_in_release``) only once the last beat is taken and the end token has left the delay line.
 
 Registers (brd_eq_regs)
 -----------------------
 
-The register unit follows the detector's. The read data and PSLVERR of an access are formed in its setup cycle from the addressed register and the write data merged under the strobes, and held in two flops without reset that load in every cycle outside an access phase, so an access that meets a reset is answered from the reset state. A write lands at the edge that ends its access phase if the response accepted it. The live words feed ``regs_in_params`` directly, and brd_eq_in samples them at a read's first beat. A COEF_LOAD sets the pending flag, and ``in_regs_load_taken`` clears it unless a new load is written in the same cycle. The outcome of a read is registered once and the counters take it in the following cycle, so a CLEAR keeps exactly the reads counted in its own cycle. COEF_LIVE, FINAL_T and ZPS_PHASE load at the edge that ends the cycle of the done.
+The register unit follows the detector's. The read data and PSLVERR of an access are formed in its setup cycle from the addressed register and the write data merged under the strobes, and held in two flops without reset that load in every cycle outside an access phase, so an access that meets a reset is answered from the reset state. A write lands at the edge that ends its access phase if the response accepted it. The live words feed ``regs_in_params`` directly, and brd_eq_in samples them at a read's first beat. A COEF_LOAD sets the pending flag, and ``in_regs_load_taken`` clears it unless a new load is written in the same cycle. The outcome of a read, and the length error pulse of brd_eq_in, are registered once and the counters take them in the following cycle, so a CLEAR keeps exactly the reads counted in its own cycle. COEF_LIVE, FINAL_T and ZPS_PHASE load at the edge that ends the cycle of the done.
 
 Verification of these units
 ---------------------------
 
-The unit testbench (dv/eq/unit/brd_eq_back_tb.sv) checks them against its own implementation of the rules: the CORDIC on the eight compass points and on random windows of every width and gap, with the latency; the mark at every offset, full and short sectors, reads that end in the mark's beat, misses by threshold and by an early end, with back-pressure and idles and the read-back values; and every register with its legal and illegal words, strobes, the load, CLEAR and the counter timing.
+The unit testbench (dv/eq/unit/back) checks them against its own implementation of the rules: the CORDIC on the eight compass points and on random windows of every width and gap, with the latency; the mark at every offset, full and short sectors, reads that end in the mark's beat, misses by threshold and by an early end, with back-pressure and idles and the read-back values; and every register with its legal and illegal words, strobes, the load, CLEAR and the counter timing.
