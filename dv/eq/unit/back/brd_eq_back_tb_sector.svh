@@ -102,6 +102,8 @@ typedef struct {
   brd_eq_beat_t beat;
   logic [7:0][OUT_W-1:0] y;
   int slot;
+  logic [N_TAPS-1:0][COEF_W-1:0] coef;
+  bit late_readback;
 } item_t;
 
 sector_t expected[$];
@@ -118,6 +120,7 @@ int issue_percent = 100;
 int sectors_seen = 0;
 int found_offsets[8];
 int mark_cases[4];
+int readback_waits = 0;
 
 // NCO stand-in: one item a cycle while the credit allows, seen on the FIR
 // outputs PIPE cycles later. The choice is made at the falling edge, so the
@@ -148,10 +151,11 @@ always_comb begin
   sfir_valid = pipe_valid[PIPE-1];
   sfir_beat = pipe[PIPE-1].beat;
   sfir_y = pipe[PIPE-1].y;
-  lms_valid = sfir_valid && sfir_beat.first;
+  lms_valid = sfir_valid &&
+      (pipe[PIPE-1].late_readback ? sfir_beat.end_token : sfir_beat.first);
   lms_read = sfir_beat.read;
-  lms_coef = slot_coef[pipe[PIPE-1].slot];
-  szps_valid = lms_valid;
+  lms_coef = pipe[PIPE-1].coef;
+  szps_valid = sfir_valid && sfir_beat.first;
   szps_read = sfir_beat.read;
   szps_phase = slot_phase[pipe[PIPE-1].slot];
   szps_delta = slot_delta[pipe[PIPE-1].slot];
@@ -185,6 +189,9 @@ task automatic sector_read(input int slot, input int kind, input int offset,
   logic [PERIOD_W-1:0] period[];
   sector_t sector;
   item_t item;
+  // Half the reads give their read-back set with the end token, as late as
+  // the timing detector can, so a full sector's last beat must wait for it.
+  bit late_readback = $urandom_range(1);
 
   // target_beat must see the whole mark
   if (k_target - sm_len + 1 < 0) k_target = sm_len - 1 + offset;
@@ -289,6 +296,8 @@ task automatic sector_read(input int slot, input int kind, input int offset,
     item.beat.sync_window = m >= m_s && m < m_s + sync_beats;
     for (int j = 0; j < 8; j++) item.y[j] = OUT_W'(y[8*m+j]);
     item.slot = slot;
+    item.coef = sector.coef;
+    item.late_readback = late_readback;
     issue_queue.push_back(item);
   end
   item.beat = '0;
@@ -298,10 +307,16 @@ task automatic sector_read(input int slot, input int kind, input int offset,
   item.beat.length_error = length_error;
   item.y = '0;
   item.slot = slot;
+  item.coef = sector.coef;
+  item.late_readback = late_readback;
   issue_queue.push_back(item);
 endtask
 
 // Output monitor
+always @(posedge clk) begin
+  if (rst_n && u_out.head_valid && !m_valid) readback_waits++;
+end
+
 int beat_index = 0;
 int last_take_cycle[READ_SLOTS];
 
@@ -342,7 +357,8 @@ always @(posedge clk) begin
   end
 end
 
-// The read-back values arrive on the read's first beat, ahead of m_d.
+// The angles arrive on the read's first beat, and the coefficient set on the
+// first beat or with the end token.
 
 // Release monitor
 always @(posedge clk) begin
@@ -382,5 +398,8 @@ initial begin
   $display("sectors: %0d, full %0d short %0d miss %0d, marks at offsets %p", sectors_seen,
            mark_cases[0], mark_cases[1], mark_cases[2], found_offsets);
   for (int o = 0; o < 8; o++) check(found_offsets[o] > 0, $sformatf("no mark at offset %0d", o));
+  $display("cycles in which a sector's last beat waited for its read-back set: %0d",
+           readback_waits);
+  check(readback_waits > 0, "no last beat waited for its read-back set");
   -> sync_done;
 end
