@@ -605,7 +605,9 @@ s6_w48_e8       6         48   12  8  776
 
 The tests of ``dv/tests/det_top.list`` are ``random`` (at every configuration), ``framing`` (early and missing tlast, a one-beat sector, a sector shorter than a window, a one-beat sector after a full one), ``saturated`` (a long stretch of samples at the largest value, row D3), ``gain_change`` (row D4), ``commit_one_beat`` and ``commit_first_beat`` (row D2, two commits around a one-beat sector and a commit or copy in the cycle of a first beat), ``commit_pending`` (a second commit and shadow writes while pending), ``regs`` and ``counters`` (every register, legal and illegal accesses, partial strobes, CLEAR in the cycle a sector is counted), ``reset_mid`` (reset in mid-sector, then an APB access and a beat in the first cycle after it) and ``perf``. Most runs start from a random state. ``brd_det_chain_tb`` feeds the detector's output straight into brd_top at the shipped sizes and checks the decoded output and status against the decoder's model fed by the detector's model.
 
-``brd_det_engine_tb`` tests the engine alone against the model, playing the slicer and the merge with writes far ahead of the forward pass or just in front of it, opens and closes at every allowed time, both banks, one-beat windows, windows shorter than A, saturated samples, a slow reader and a reset in mid-traffic. It also checks that a window takes at most W + A cycles in steady state. Its lines in ``dv/tests/det_units.list`` also run in Verilator.
+``brd_det_engine_tb`` tests the engine alone against the model, playing the slicer and the merge with writes far ahead of the forward pass or just in front of it, opens and closes at every allowed time, both banks, one-beat windows, windows shorter than A, saturated samples, a slow reader and a reset in mid-traffic. It also checks that a window takes at most W + A cycles in steady state. Its lines in ``dv/tests/det_units.list`` also run in Verilator, at both file lists.
+
+With ``+ENGINES=E`` the bench plays one engine of E and takes only the windows g with g mod E equal to its index (``+ENGINE_INDEX``, by default the seed mod E), as the slicer deals them. The covers of ``short`` are each about one window of a sector (the window cut short by the sector end, the last window of a sector without tlast, a one-beat sector), and at two engines that window fell to the other engine in every seed. The test therefore feeds one-beat sectors ahead of each of its sectors until the window that the sector is there for falls to this engine. With one engine it feeds none, so the lines at one engine keep their stimulus.
 
 Besides the output pairs, the engine testbench compares the path metrics inside the engine with the model's. A fault in a recursion can move the metrics without moving a hard decision or a saturated reliability, and a comparison of the output alone then misses it. The testbench watches two places through hierarchical references to the ports of the sub-units:
 
@@ -641,7 +643,7 @@ s6_w64_e2     random (seed 21), and framing, saturated, commit_one_beat, commit_
 engine bench  every line of ``tb.f`` (seeds 1 to 6)
 ============  ==========================================================================================
 
-``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this. They run in ``make test`` as well, and each passed in the simulator with ``make unit``. ``perf`` is left out, because its 12 back-to-back sectors took 251 s in the same kind of build on the loaded machine, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations, ``brd_det_chain_tb`` and the engine bench at ``tb_s6_w64.f`` are not run in Verilator. ``make test`` also runs the engine bench's ``tb.f`` lines in Verilator (``make det-vunit-run``), and ``make ci`` leaves those items out, because its coverage item runs the same lines.
+``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this. They run in ``make test`` as well, and each passed in the simulator with ``make unit``. ``perf`` is left out, because its 12 back-to-back sectors took 251 s in the same kind of build on the loaded machine, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations and ``brd_det_chain_tb`` are not run in Verilator. ``make test`` also runs every line of the engine bench in Verilator (``make det-vunit-run``, with the file lists of ``DET_VERILATOR_LISTS``). ``make ci`` leaves out the ``tb.f`` lines there, because its coverage item runs the same lines, and runs the ``tb_s6_w64.f`` lines, which are not part of the coverage merge.
 
 Each detector module is a unit of its own in the report, and the target fails when any unit, of the decoder or the detector, is below 90% of its lines or of its branches after exclusions. brd_det_top and brd_det_pkg carry no points. The top holds only instances and continuous assignments, and the functions of the package run at elaboration.
 

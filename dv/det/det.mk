@@ -7,7 +7,7 @@ DET_SDC ?= syn/brd_det_top.sdc
 DET_TOP_TESTS ?= dv/tests/det_top.list
 DET_UNIT_TESTS ?= dv/tests/det_units.list
 # Unit benches of the detector that also run in Verilator, by file list
-DET_VERILATOR_LISTS ?= dv/det/unit/engine/tb.f
+DET_VERILATOR_LISTS ?= dv/det/unit/engine/tb.f dv/det/unit/engine/tb_s6_w64.f
 DET_DIR = $(BUILD_DIR)/det
 DET_SYN_DIR = $(DET_DIR)/syn
 

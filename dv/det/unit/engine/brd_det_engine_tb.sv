@@ -1078,11 +1078,31 @@ module brd_det_engine_tb;
     drain();
   endtask
 
+  // With more than one engine, one-beat sectors move the window count on
+  // until window j of the next sector falls to this engine. Without them a
+  // cover of the short test could land on another engine at every seed.
+  task automatic align_window(input int j);
+    while ((g_next + j) % engines != engine_index) begin
+      feed(make_spec(SAMPLES_PER_BEAT, 1'b1, below(2), KIND_RANDOM, GAP_MIXED));
+    end
+  endtask
+
+  // The window of a short sector that its covers are about: the one cut
+  // short by the sector end, or else the last
+  function automatic int cover_window(input int length);
+    int window_total;
+    int tail;
+    window_total = (length + W - 1) / W;
+    tail = length - (window_total - 1) * W;
+    return (window_total >= 2 && tail < A) ? window_total - 2 : window_total - 1;
+  endfunction
+
   task automatic test_short();
     int lengths[$];
     read_mode = READ_RANDOM;
 
     // One-beat sector whose open, only write and close share a cycle
+    align_window(0);
     join_all = 1'b1;
     feed(make_spec(SAMPLES_PER_BEAT, 1'b1, below(2), KIND_RANDOM, GAP_RANDOM));
     join_all = 1'b0;
@@ -1096,9 +1116,12 @@ module brd_det_engine_tb;
     lengths.push_back(2 * W - SAMPLES_PER_BEAT * (PRE_ROWS - 1));
     foreach (lengths[k]) begin
       if (lengths[k] < SAMPLES_PER_BEAT || lengths[k] > N_BITS) continue;
+      align_window(cover_window(lengths[k]));
       feed(make_spec(lengths[k], 1'b1, below(2), KIND_RANDOM, GAP_MIXED));
+      align_window(0);
       feed(make_spec(SAMPLES_PER_BEAT, 1'b1, below(2), KIND_RANDOM, GAP_MIXED));
     end
+    align_window(cover_window(N_BITS));
     feed(make_spec(N_BITS, 1'b0, below(2), KIND_RANDOM, GAP_MIXED));
     feed(make_spec(N_BITS - SAMPLES_PER_BEAT, 1'b1, below(2), KIND_RANDOM, GAP_MIXED));
     drain();
