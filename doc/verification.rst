@@ -203,7 +203,7 @@ The performance tests keep two sectors queued in the detector model, so the inpu
 
 Cycles per iteration are the window's cycles over its iterations. Throughput is the window's sectors times 36,480 coded bits, over its cycles at 480 MHz. The output latency of a decoded sector is the cycle of its status beat minus the cycle of the ``term_sched_stop`` pulse of its last attempt, and every decoded sector is checked against 700 cycles.
 
-``make perf`` runs the three tests at 200 sectors with the full window, seed 1 and a random start value, and prints each figure on a line of its own, with the wall-clock time of each run. ``make -j3 perf`` runs them side by side. The results below are from one such run.
+``make perf`` runs the three tests at 200 sectors with the full window, seed 1 and a random start value, and prints each figure on a line of its own, with the wall-clock time of each run. ``make -j3 perf`` runs them side by side. The results below are from ``make -j2 perf`` on commit 69fc326, the RTL as it ships. The first runs, made before each channel buffer got its own write stage and before the group factor of ``brd_vnu_coef`` was read as a row, gave the same figures and the same cycle counts.
 
 =====================================================  ===================  ======================================
 figure                                                 target               measured
@@ -216,7 +216,7 @@ throughput, exactly four and two iterations in turn    at least 3.0 Gb/s    3.26
 worst output latency after the last stop decision      at most 700 cycles   520 cycles in each of the three runs
 =====================================================  ===================  ======================================
 
-Each 200-sector run simulates about 1.1 million cycles. With ``make -j3 perf`` and each run on a core of its own, they took 224 s to 230 s of wall-clock time, and about 7 minutes each when the machine was heavily loaded by other work. The short runs of the test list measure 1,780.7 cycles per iteration over 11 steady sectors (``perf_fixed``, 12 sectors) and about 3.28 Gb/s (``perf_alternating``, 13 sectors), and take under a minute each.
+Each 200-sector run simulates about 1.1 million cycles. With ``make -j3 perf`` and each run on a core of its own, they took 224 s to 230 s of wall-clock time, and about 7 minutes each when the machine was heavily loaded by other work. On commit 69fc326, two at a time on a shared machine with a layout running beside them, they took 292 s (``perf_mixed``), 332 s (``perf_fixed``) and 346 s (``perf_alternating``). The short runs of the test list measure 1,780.7 cycles per iteration over 11 steady sectors (``perf_fixed``, 12 sectors) and about 3.28 Gb/s (``perf_alternating``, 13 sectors), and take under a minute each.
 
 Configurations
 --------------
