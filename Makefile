@@ -255,11 +255,12 @@ fer:
 
 # Test runner
 # Every check becomes an item file (label, command, known flag, time limit)
-# under build/test/items. A second make runs them in parallel, builds first,
-# and the summary counts the results. The unit benches of the coverage merge
-# also run in Verilator in make test. make ci leaves those items out, because
-# its coverage item builds and runs the same benches in the same folders,
-# and it leaves out the detector's Verilator unit runs that coverage makes.
+# under build/test/items. A second make runs them in parallel, the longest
+# items and the builds first, and the summary counts the results. The unit
+# benches of the coverage merge also run in Verilator in make test. make ci
+# leaves those items out, because its coverage item builds and runs the same
+# benches in the same folders, and it leaves out the detector's Verilator
+# unit runs that coverage makes.
 TEST_DIR := $(BUILD_DIR)/test
 ITEM_DIR := $(TEST_DIR)/items
 RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory
@@ -375,9 +376,16 @@ test ci:
 
 ITEM_IDS := $(sort $(basename $(notdir $(wildcard $(ITEM_DIR)/*.item))))
 BUILD_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 0%,$(ITEM_IDS)))
-RUN_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 2% 3% 4%,$(ITEM_IDS)))
+# A mutant builds its own copy of the RTL, so it does not wait for the builds
+RUN_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 2% 3%,$(ITEM_IDS)))
 
-run-items: $(patsubst %,$(TEST_DIR)/%.res,$(ITEM_IDS))
+# Coverage and the mutant rows proved by a miter are the longest items. They
+# start first, so that none of them is left to run alone at the end.
+proof_mutants = $(if $(wildcard $(1)),$(shell awk -F'\t' '$$8 == "formal" { printf "$(2)%03d\n", $$1 }' $(1)))
+FIRST_ITEM_IDS := $(filter 50-coverage,$(ITEM_IDS)) $(filter $(call proof_mutants,$(MUTANT_TABLE),40-mutant-) \
+  $(call proof_mutants,$(DET_MUTANT_TABLE),41-det-mutant-),$(ITEM_IDS))
+
+run-items: $(patsubst %,$(TEST_DIR)/%.res,$(FIRST_ITEM_IDS) $(filter-out $(FIRST_ITEM_IDS),$(ITEM_IDS)))
 
 $(RUN_RESULTS): $(BUILD_RESULTS)
 
