@@ -118,7 +118,7 @@ Layout at Z = 32, P = 8
 
 ``make pnr`` synthesizes the shipped RTL with the configuration package of ``dv/cfg/z32_p8.f`` under ``syn/brd_top.sdc``, then hands the netlist to the stock flow with ``syn/pnr/config.mk`` and the layout constraints of ``syn/pnr/brd_top.sdc``. The work folder is ``build/pnr``, and the routed netlist, which the equivalence check reads, is ``build/pnr/results/asap7/brd_top/base/6_final.v``. At this size the shipped RTL has 440,508 cells, 72,548 registers and 95 fakeram7_64x256 (48 channel-buffer banks, 16 APP sub-banks, 16 row-state lanes and 15 extrinsic banks), with a worst slack of +274.3 ps before repair (``make pnr``). The registers include one copy of the last write registers of brd_in for each channel buffer, so a write-data net reaches only the eight macros of one symbol slot of one buffer. Past 40,000 cells a block may be laid out at a reduced size or unit by unit. Z = 32, P = 8 is that reduced size, and the router takes the whole block in under an hour on four cores, so we do not split it into units.
 
-The flow reads both ASAP7 corners (WC and BC) at every stage. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. After detailed routing a hook repairs timing once more on extracted wires and reroutes what it changed, aiming 10 ps past zero for hold.
+The flow reads both ASAP7 corners (WC and BC) at every stage. Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``) after clock tree synthesis and again on the global routes. After detailed routing a hook repairs timing once more on extracted wires and reroutes what it changed, aiming 10 ps past zero for hold. Every step estimates its wires from the platform's extraction rules, the rules of the sign-off extraction (``LAYER_PARASITICS_FILE``, see ``tools/README.rst``), so that all steps time the same tree.
 
 Floorplan
 ~~~~~~~~~
@@ -147,25 +147,44 @@ Rows and power stripes keep 4 um from the sides of a macro (``MACRO_ROWS_HALO_X`
 Port timing
 ~~~~~~~~~~~
 
-The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours, so in the layout every port delay is taken against a virtual clock (``clk_ports``) whose source latency is fixed at 540 ps, the insertion delay that the tree of the earlier floorplan gave most registers at WC. The tree of the placed macros reaches its pins at 535 to 662 ps at WC, so the port clock now sits at the early end of it. The delays themselves are those of synthesis. ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
+The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours, so in the layout every port delay is taken against a virtual clock (``clk_ports``) whose source latency is fixed at 540 ps. We took that value from the routed tree of the automatic macro placement (508 to 600 ps at WC), where it was the insertion delay of most registers, and it stayed when the placed macros brought a new tree. In the layout of the results below the tree reaches its pins at 545 to 602 ps at WC, so 540 ps now lies 5 ps ahead of its earliest pin. The middle of the tree is about 35 ps later (the median pin was at 576 ps on global routes). Moving the latency there needs a layout run of its own, which has not been made. Until then the inputs have about 35 ps more setup budget than the model of the neighbours intends, and the outputs about 35 ps less. The delays themselves are those of synthesis. ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
 
-The budgets follow from the latency. An input leaves the neighbour at 540 ps plus its delay, at least 50 ps and at most 625 ps, and is captured at the tree's arrival at our register. At WC the tree arrives at about 535 to 660 ps, so an input path must take at most about 1,900 ps for setup, and hold needs only a few picoseconds of padding. At BC the tree arrives at about 320 to 430 ps, so an input has about 160 ps of hold margin or more before any padding. An output must reach the port by 2,083 + 540 - 625 = 1,998 ps for setup, which leaves about 1,350 ps after the clock-to-output of a register at WC, and no earlier than 540 + 20 = 560 ps for hold. That hold budget is the cost of a single latency: at BC our registers launch at about 320 to 430 ps, so an output is padded by up to about 240 ps of hold buffers at BC, which cost it setup margin at WC (about 450 ps in the earlier floorplan). The sign-off hook reads the latency back from the capture of an output and the launch of an input at each corner and for both searches, and ``make pnr`` fails unless every one equals the value set in the constraints.
+The budgets follow from the latency. An input leaves the neighbour at 540 ps plus its delay, at least 50 ps and at most 625 ps, and is captured at the tree's arrival at our register. At WC the tree arrives at about 545 to 602 ps, so an input path must take at most about 1,460 ps for setup, and hold needs no padding. At BC the tree arrives at about 322 to 379 ps, so an input has about 210 ps of hold margin or more before any padding. An output must reach the port by 2,083 + 540 - 625 = 1,998 ps for setup, which leaves about 1,350 ps after the clock-to-output of a register at WC, and no earlier than 540 + 20 = 560 ps for hold. That hold budget is the cost of a single latency: at BC our registers launch at about 322 to 379 ps, so an output is padded by up to about 240 ps of hold buffers at BC, which cost it setup margin at WC (about 450 ps in the earlier floorplan). The sign-off hook reads the latency back from the capture of an output and the launch of an input at each corner and for both searches, and ``make pnr`` fails unless every one equals the value set in the constraints.
 
 Timed against ``clk`` at the port instead, as in the first layouts, every input needed the whole insertion delay of the tree (about 527 ps) in hold buffers at BC, and those on the APB decode made it miss setup at WC by 45.7 ps.
 
 Clock tree
 ~~~~~~~~~~
 
-In the clean layout the tree has 3,275 buffers in 11 to 13 levels, with the leaves driving at most 64 pins. The table gives its insertion delay and skew as the router reported them, rising edges, from the earliest to the latest register or macro pin. Clock tree synthesis prints a single range without naming its corner. It is given under WC because its latest pin agrees with the latest at WC in the final report.
+In the layout of the results below the tree has 5,062 buffers in 11 to 14 levels, and most leaves drive 14 to 18 pins. The table gives its insertion delay and skew at each step, rising edges, from the earliest to the latest register or macro pin. The first line is the report of clock tree synthesis. The other lines after it are timed at WC on the saved design of the step, with the wires estimated as that step estimated them, and the last line is the final report on extracted wires.
 
-=====================================  ==================  ==================  ============
-stage and wires                        WC                  BC                  make target
-=====================================  ==================  ==================  ============
-after clock tree synthesis, estimated  642 to 667 ps, 25   not printed         ``make pnr``
-final report, extracted                535 to 662 ps, 127  323 to 429 ps, 106  ``make pnr``
-=====================================  ==================  ==================  ============
+=========================================  ==================  ==================  ============
+step and wires                             WC                  BC                  make target
+=========================================  ==================  ==================  ============
+clock tree synthesis, its own report       573 to 593 ps, 20   not printed         ``make pnr``
+after the hold repair of that step         547 to 589 ps, 42   not timed           ``make pnr``
+after global routing and its repairs       563 to 604 ps, 41   not timed           ``make pnr``
+final report, extracted                    545 to 602 ps, 57   322 to 379 ps, 57   ``make pnr``
+=========================================  ==================  ==================  ============
 
-The last figure of each cell is the skew in ps. On extracted wires the earliest pins are about 107 ps sooner than clock tree synthesis estimated, and the skew is five times the estimate. The widest pair of the setup search lies in one lane of brd_vnu, whose clock pins ``pair_min_s4`` and ``minimum_s5`` of ``gen_lane[5].u_retire`` are 109 ps apart. We have not traced the earliest pins further. The tree of the automatic macro placement, in the earlier layouts below, had 12 levels and 2,074 buffers:
+The last figure of each cell is the skew in ps. The median pin sat at 566 ps after clock tree synthesis and at 576 ps on global routes.
+
+The tree of the earlier clean layout, built with the same floorplan and settings but with the platform's wire values alone, was balanced to 25 ps by clock tree synthesis and came out at 127 ps after extraction. To find where, we ran ``make pnr`` once more on that setup up to global routing and timed each saved step in the same way:
+
+=========================================  ====================  ========  ============
+step and wires                             WC                    median    make target
+=========================================  ====================  ========  ============
+clock tree synthesis, its own report       642 to 667 ps, 25     not read  ``make pnr``
+after the hold repair of that step         642 to 667 ps, 25     648 ps    ``make pnr``
+after global routing and its repairs       685 to 836 ps, 151    720 ps    ``make pnr``
+final report, extracted (earlier run)      535 to 662 ps, 127    not read  ``make pnr``
+=========================================  ====================  ========  ============
+
+The three models disagree because the router estimates wires from the values of the platform's ``setRC.tcl`` unless extraction rules have been read, and the stock flow reads none. Clock tree synthesis prices the wires one way on placement, the steps on global routes another way, and only the final report uses the extraction rules. The long branches with few levels moved most. On global routes about a fifth of the pins (those from 780 to 810 ps) hung on branches of 11 levels with long trunks, such as the registers of ``gen_lane[5].u_retire`` of brd_vnu at the right end of the middle band, whose branch runs out to x = 641 um and back to 558 um. The latest of them came 168 ps after the latest pin of the tree as clock tree synthesis left it. The hold repair on global routes then padded the paths that this estimated skew made short, with 12,535 buffers, and on extracted wires the same tree came out faster and uneven in another way. The widest pair of the setup search, ``pair_min_s4`` and ``minimum_s5`` of ``gen_lane[5].u_retire``, was already the widest pair at BC after clock tree synthesis (41.9 ps), and was 109 ps apart after extraction.
+
+The layout now reads the extraction rules before every step, so that every estimate forecasts the extraction. Clock tree synthesis then built smaller leaf clusters (5,062 buffers against 3,275), and the hold repair on global routes inserted 798 buffers instead of 12,535. From the report of clock tree synthesis to sign-off the pins moved by at most 29 ps, and the skew grew from 20 ps to 57 ps. We have not traced that growth further.
+
+The tree of the automatic macro placement, in the earlier layouts below, had 12 levels and 2,074 buffers:
 
 =====================================  ==================  =================  ============
 stage and wires                        WC                  BC                 make target
@@ -187,28 +206,27 @@ The layout of the shipped RTL with the placed macros of the floorplan above is c
 ====================================  ========================================  ============
 figure                                value                                     make target
 ====================================  ========================================  ============
-signal nets, open                     551,111, none open                        ``make pnr``
+signal nets, open                     535,809, none open                        ``make pnr``
 router DRC violations                 0                                         ``make pnr``
 DRC violations of the final report    0                                         ``make pnr``
 antenna violations, nets and pins     0 and 0                                   ``make pnr``
 ports without a min or max delay      0 of 368                                  ``make pnr``
 port clock latency read back          540.00 ps at both corners, both searches  ``make pnr``
-worst setup slack, WC                 +232.9 ps                                 ``make pnr``
-worst hold slack, WC                  +58.8 ps                                  ``make pnr``
-worst recovery and removal slack, WC  +858.1 ps and +113.7 ps                   ``make pnr``
-worst setup slack, BC                 +676.3 ps                                 ``make pnr``
-worst hold slack, BC                  +22.0 ps                                  ``make pnr``
-worst recovery and removal slack, BC  +1,042.5 ps and +46.8 ps                  ``make pnr``
-hold buffers inserted                 16,125                                    ``make pnr``
-cell area                             214,765 um2                               ``make pnr``
-run time of the layout stages         1,687 s                                   ``make pnr``
-run time of make pnr with synthesis   1,893 s                                   ``make pnr``
-peak memory of a layout stage         9.0 GB (detailed routing)                 ``make pnr``
+worst setup slack, WC                 +602.9 ps                                 ``make pnr``
+worst hold slack, WC                  +59.4 ps                                  ``make pnr``
+worst recovery and removal slack, WC  +1,015.3 ps and +168.1 ps                 ``make pnr``
+worst setup slack, BC                 +846.1 ps                                 ``make pnr``
+worst hold slack, BC                  +19.1 ps                                  ``make pnr``
+worst recovery and removal slack, BC  +1,139.2 ps and +83.0 ps                  ``make pnr``
+hold buffers inserted                 4,032                                     ``make pnr``
+cell area                             213,057 um2                               ``make pnr``
+run time of the layout stages         4,018 s                                   ``make pnr``
+peak memory of a layout stage         8.7 GB (detailed routing)                 ``make pnr``
 ====================================  ========================================  ============
 
-The slacks are those of the final report, on wires extracted with the platform's rules. The worst setup endpoint at both corners is a bit of the high half of a counter of ``brd_out_regs`` (``count_high[1][2]``). The worst hold endpoint at BC is write-data pin ``wd_in[121]`` of row-state lane 3, and at WC a pipeline register of brd_vnu. Hold buffers were inserted in three rounds: 3,135 after clock tree synthesis, 12,535 on the global routes and 455 by the repair after detailed routing. The last round found 102 endpoints short of hold on extracted wires, by up to 51.4 ps at the output ``m_axis_tdata[60]``, and mended them all. Detailed routing fell from 58,166 violations after its first round to none after its twelfth, and the reroute of the repair after it went from 140 to none in six rounds.
+The slacks are those of the final report, on wires extracted with the platform's rules. The worst setup endpoint at WC is ``minimum_s5`` of ``gen_lane[7].u_retire`` in brd_vnu, and at BC the register of ``apb_pslverr``. The worst hold endpoint at BC is write-data pin ``wd_in[69]`` of row-state lane 4, and at WC a pipeline register of brd_vnu. Hold buffers were inserted in four rounds: 14 in the floorplan, 3,053 after clock tree synthesis, 798 on the global routes and 167 by the repair after detailed routing. Detailed routing ended with no violation, and the repair after it kept its first round.
 
-The figures come from ``make pnr`` followed by ``make pnr-report`` in a clean clone, with eight threads, on a shared 8-core machine where other jobs ran at the same time. The peak memory is that of the flow's stage log, and the whole ``make pnr`` peaked at 9.2 GB of resident memory.
+The figures come from ``make pnr`` with ``JOBS=4`` on the RTL as it ships, with the setting of ``syn/pnr/config.mk`` that has every step estimate wires from the extraction rules, on a shared 8-core machine where other jobs ran at the same time. The peak memory is that of the flow's stage log. The release layout, with the platform's wire values, was clean as well, with setup +232.9 ps at WC, hold +22.0 ps at BC, 16,125 hold buffers and 1,687 s of layout stages on eight threads. Its routed netlist was proved equivalent to the RTL (``make equiv-routed``), and the routed netlist of this layout has not been checked.
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~

@@ -54,6 +54,11 @@ export MACRO_ROWS_HALO_Y = 2
 # thinly in the middle band and in the channels between the macros.
 export PLACE_DENSITY = 0.55
 
+# Every step estimates wires from the extraction rules of sign-off. With the
+# platform's wire values alone the tree that clock tree synthesis balanced to
+# 25 ps came out at 151 ps on global routes and 127 ps after extraction.
+export LAYER_PARASITICS_FILE = $(BRD_ROOT)/tools/layout_parasitics.tcl
+
 # Hold repair aims 20 ps past zero. Without it four write-data pins of the
 # row-state macros ended 1 ps short at the fast corner after extraction.
 export HOLD_SLACK_MARGIN = 20
