@@ -177,11 +177,13 @@ coverage-det-run: coverage-unit-run
 # lines of the detector's lists, JOBS runs at a time, then the report. A failed run fails the target once the report is
 # printed.
 coverage:
-	$(call need_files,$(TOP_TESTS) $(UNIT_TESTS) $(DET_COVERAGE_LISTS) $(COVERAGE_EXCLUSIONS) $(COVERAGE_COVER_WAIVERS))
+	$(call need_files,$(TOP_TESTS) $(UNIT_TESTS) $(DET_COVERAGE_LISTS) $(EQ_COVERAGE_LISTS) $(COVERAGE_EXCLUSIONS) \
+	  $(COVERAGE_COVER_WAIVERS))
 	start=$$(date +%s); \
 	$(COVERAGE_MAKE) -j$(COVERAGE_BUILD_JOBS) coverage-build || exit 1; \
 	echo "coverage builds took $$(( $$(date +%s) - start )) s"
-	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) $(DET_COVERAGE_NAMES)))
+	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) $(DET_COVERAGE_NAMES) \
+	  $(EQ_COVERAGE_NAMES)))
 	{ $(call clean_list,$(TOP_TESTS)) | \
 	    awk -v pairs=' $(strip $(COVERAGE_PAIRS)) ' 'index(pairs, " " $$1 "/" $$2 " ") { print "top", $$0 }'; \
 	  $(call clean_list,$(UNIT_TESTS)) | \
@@ -191,6 +193,7 @@ coverage:
 	    '{ test = ""; for (i = 4; i <= NF; i++) if ($$i ~ /^\+test=/) test = substr($$i, 7) } \
 	    index(benches, " " $$1 ":" $$2 " ") && (index(pairs, " " $$2 "/" test " ") || index(pairs, " " $$2 "/* ")) \
 	    { print "det", $$0 }'; \
+	  $(eq_coverage_runs); \
 	} > $(COVERAGE_ROOT)/runs.list
 	for cfg in $(COVERAGE_CFGS); do \
 	  grep -q "^top $$cfg " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $(TOP_TESTS) at $$cfg"; exit 1; }; \
@@ -201,6 +204,7 @@ coverage:
 	for pair in $(DET_COVERAGE_BENCHES); do \
 	  grep -q "^det $${pair%%:*} $${pair#*:} " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $$pair"; exit 1; }; \
 	done
+	$(eq_coverage_check)
 	echo "running $$(wc -l < $(COVERAGE_ROOT)/runs.list) coverage runs on $(JOBS) jobs"
 	start=$$(date +%s); status=0; running=0; \
 	while read -r kind first second seed plusargs; do \
@@ -211,7 +215,7 @@ coverage:
 	  elif [ $$kind = unit ]; then \
 	    $(COVERAGE_MAKE) coverage-unit-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
 	  else \
-	    $(COVERAGE_MAKE) coverage-det-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
+	    $(COVERAGE_MAKE) coverage-$$kind-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
 	  fi; \
 	  running=$$((running + 1)); \
 	done < $(COVERAGE_ROOT)/runs.list; \
@@ -227,6 +231,74 @@ coverage-report:
 	  --rtl-dir $(COVERAGE_RTL_DIR) $(addprefix --exclusions ,$(COVERAGE_EXCLUSIONS)) --minimum $(COVERAGE_MIN) \
 	  $(addprefix --cover-waivers ,$(COVERAGE_COVER_WAIVERS)) \
 	  $(if $(COVERAGE_CFGS),--expect decoder) $(if $(DET_COVERAGE_BENCHES),--expect detector) \
+	  $(if $(EQ_COVERAGE_BENCHES),--expect equalizer) \
 	  --report $(COVERAGE_ROOT)/uncovered.txt \
 	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) \
-	  $(DET_COVERAGE_NAMES)))))
+	  $(DET_COVERAGE_NAMES) $(EQ_COVERAGE_NAMES)))))
+
+# ---------------------------------------------------------------------------
+# Equalizer
+# ---------------------------------------------------------------------------
+
+# Equalizer benches as bench:file list, and their runs, chosen as for the
+# detector by the +test= name of their lines in the equalizer's lists
+# (EQ_COVERAGE_TESTS_<list name>, where * takes every line). No line of these
+# benches runs in Verilator outside this target.
+EQ_COVERAGE_BENCHES ?= brd_eq_top_tb:dv/eq/cfg/default.f brd_eq_top_tb:dv/eq/cfg/a6_o6_t6_i4_n256.f \
+  brd_eq_nco_tb:dv/eq/unit/nco/tb.f brd_eq_core_tb:dv/eq/unit/core/tb.f brd_eq_back_tb:dv/eq/unit/back/tb.f
+EQ_COVERAGE_TESTS_default ?= events coef_load regs reset_mid
+EQ_COVERAGE_TESTS_a6_o6_t6_i4_n256 ?= random events end_after_mark coef_load lms counters reset_mid regs
+EQ_COVERAGE_TESTS_tb ?= *
+EQ_COVERAGE_LISTS ?= dv/tests/eq_top.list dv/tests/eq_units.list
+COVERAGE_EXCLUSIONS += $(if $(EQ_COVERAGE_BENCHES),dv/coverage/eq_exclusions.txt)
+
+# A build is named by its bench and file list, eq-brd_eq_top_tb-default for
+# brd_eq_top_tb:dv/eq/cfg/default.f
+eq_cov_name = eq-$(call det_cov_bench,$(1))-$(basename $(notdir $(call det_cov_flist,$(1))))
+eq_cov_pair = $(firstword $(foreach pair,$(EQ_COVERAGE_BENCHES),$(if $(filter $(1),$(call eq_cov_name,$(pair))),$(pair))))
+eq_cov_key = $(RAM_MODELS_LIST) $(subst :, ,$(call eq_cov_pair,$(1))) $(DPI_SOURCES) $(DPI_INCLUDE) $(COV_QUICK_MAKEFLAGS)
+EQ_COVERAGE_NAMES = $(foreach pair,$(EQ_COVERAGE_BENCHES),$(call eq_cov_name,$(pair)))
+EQ_COVERAGE_PAIRS = $(foreach pair,$(EQ_COVERAGE_BENCHES),$(addprefix $(call det_cov_flist,$(pair))/,\
+  $(EQ_COVERAGE_TESTS_$(basename $(notdir $(call det_cov_flist,$(pair)))))))
+COVERAGE_EQ_DIR = $(COVERAGE_ROOT)/$(call eq_cov_name,$(TB):$(FLIST))
+
+ifneq ($(filter coverage coverage-build,$(MAKECMDGOALS)),)
+$(foreach name,$(EQ_COVERAGE_NAMES),$(call write_key,$(COVERAGE_ROOT)/$(name)/build.key,$(call eq_cov_key,$(name))))
+endif
+
+coverage-build: $(foreach name,$(EQ_COVERAGE_NAMES),$(COVERAGE_ROOT)/$(name)/build.ok)
+
+$(COVERAGE_ROOT)/eq-%/build.ok: $(SIM_SOURCES) $(COVERAGE_ROOT)/eq-%/build.key
+	rm -f $@
+	mkdir -p $(@D)
+	[ -n "$(call eq_cov_pair,eq-$*)" ] || { echo "eq-$* is not in EQ_COVERAGE_BENCHES"; exit 1; }
+	$(call need_files,$(call det_cov_flist,$(call eq_cov_pair,eq-$*)) $(RAM_MODELS_LIST))
+	printf -- '-f %s\n' $(RAM_MODELS_LIST) $(call det_cov_flist,$(call eq_cov_pair,eq-$*)) > $(@D)/files.f
+	echo "building the coverage bench eq-$*"
+	date +%s > $(@D)/build.start
+	$(call cov_compile_quick,$(@D),$(@D)/files.f,$(call det_cov_bench,$(call eq_cov_pair,eq-$*)))
+	echo "coverage bench eq-$* built in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
+	touch $@
+
+# An equalizer run is a unit bench run in the equalizer's build folder
+.PHONY: coverage-eq-run
+coverage-eq-run: COVERAGE_UNIT_DIR = $(COVERAGE_EQ_DIR)
+coverage-eq-run: coverage-unit-run
+
+# Lines of the runs list, and a check that every bench has one. The runs
+# start from zero, not from a random state. From a random state the output of
+# brd_rst_sync can start low with no falling edge, so the flops take their
+# reset only at the first clock edge, and the port and output checkers fail
+# there on their reset values, which a low reset would hold in silicon.
+define eq_coverage_runs
+cat $(EQ_COVERAGE_LISTS) | $(call clean_list,-) | \
+  awk -v benches=' $(strip $(EQ_COVERAGE_BENCHES)) ' -v pairs=' $(strip $(EQ_COVERAGE_PAIRS)) ' \
+  '{ test = ""; for (i = 4; i <= NF; i++) if ($$i ~ /^\+test=/) test = substr($$i, 7) } \
+  index(benches, " " $$1 ":" $$2 " ") && (index(pairs, " " $$2 "/" test " ") || index(pairs, " " $$2 "/* ")) \
+  { sub(/ \+start_random/, ""); print "eq", $$0 }'
+endef
+define eq_coverage_check
+for pair in $(EQ_COVERAGE_BENCHES); do \
+  grep -q "^eq $${pair%%:*} $${pair#*:} " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $$pair"; exit 1; }; \
+done
+endef

@@ -12,9 +12,12 @@ from pathlib import Path
 
 UNITS = ("in", "mem", "vnu", "cnu", "sched", "term", "out")
 DET_UNITS = ("in", "bmu", "acs", "slots", "fwd", "bwd", "soft", "engine", "out", "regs")
+# brd_eq_top and brd_eq_core hold only instances, so they have no points of their own
+EQ_UNITS = ("in", "nco", "window", "interp", "fir", "lms", "ted", "zps", "sync", "out", "out_fifo", "regs")
 DESIGN_UNITS = {
     "decoder": [f"brd_{unit}" for unit in UNITS],
     "detector": [f"brd_det_{unit}" for unit in DET_UNITS],
+    "equalizer": [f"brd_eq_{unit}" for unit in EQ_UNITS],
 }
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 FUNCTION_START = re.compile(r"^\s*function\b.*?\b(\w+)\s*\(")
@@ -185,6 +188,8 @@ def unit_of(path):
     # Each detector module is a unit of its own
     if name.startswith("brd_det_"):
         return name
+    if name.startswith("brd_eq_"):
+        return name
     for unit in UNITS:
         if name == f"brd_{unit}" or name.startswith(f"brd_{unit}_"):
             return f"brd_{unit}"
@@ -344,7 +349,7 @@ def main():
         for unit in DESIGN_UNITS[design]:
             if unit not in before_unit:
                 problems.append(f"no line or branch counts of {unit} ({design})")
-    order = DESIGN_UNITS["decoder"] + DESIGN_UNITS["detector"]
+    order = DESIGN_UNITS["decoder"] + DESIGN_UNITS["detector"] + DESIGN_UNITS["equalizer"]
     units = [u for u in order if u in before_unit] + sorted(u for u in before_unit if u not in order)
     rows = [(unit, before_unit[unit], after_unit[unit], True) for unit in units]
     if args.files:
