@@ -1,8 +1,9 @@
 // Eight-parallel FIR. Each beat takes one coefficient set from brd_eq_lms in
-// the cycle it enters, multiplies it with a window of its own samples and the
-// last N_TAPS - 1 samples of the read, and sums each output sample in a tree
-// of one add a stage with the rounding constant as an extra operand. End
-// tokens pass through in order with the beats.
+// the cycle it enters and registers it beside a window of its own samples and
+// the last N_TAPS - 1 samples of the read. The next stage multiplies, and
+// the tree sums each output sample with the rounding constant as an extra
+// operand, two levels in its first stage and one in each after. End tokens
+// pass through in order with the beats.
 module brd_eq_fir
   import brd_eq_pkg::*;
 #(
@@ -86,28 +87,45 @@ module brd_eq_fir
       .window    (window)
   );
 
-  // Stage 1: products
-  // Operand N_TAPS of each sample is the rounding constant and the operands
-  // above it are zero, so every level of the tree halves its operands.
-  logic [SAMPLES_PER_BEAT-1:0][N_TAPS-1:0][PRODUCT_W-1:0] product_s1;
-  sum_t [SAMPLES_PER_BEAT-1:0][PADDED-1:0] leaves;
+  // Stage 1: operands
+  // The select of the coefficients in brd_eq_lms takes most of the cycle, so
+  // the multipliers start from flops. Each sample has its own copy of the
+  // coefficients to keep the fan-out of a bit to one sample's multipliers.
+  logic [WINDOW-1:0][X_W-1:0] window_s1;
+  logic [SAMPLES_PER_BEAT-1:0][N_TAPS-1:0][COEF_W-1:0] coef_s1;
 
   always_ff @(posedge clk) begin
     if (interp_fir_valid) begin
+      window_s1 <= window;
+      for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+        coef_s1[sample] <= lms_fir_coef;
+      end
+    end
+  end
+
+  // Stage 2: products
+  logic [SAMPLES_PER_BEAT-1:0][N_TAPS-1:0][PRODUCT_W-1:0] product_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
         for (int tap = 0; tap < N_TAPS; tap++) begin
-          product_s1[sample][tap] <= PRODUCT_W'($signed(lms_fir_coef[tap]) *
-              $signed(window[HISTORY+sample-tap]));
+          product_s2[sample][tap] <= PRODUCT_W'($signed(coef_s1[sample][tap]) *
+              $signed(window_s1[HISTORY+sample-tap]));
         end
       end
     end
   end
 
+  // Operand N_TAPS of each sample is the rounding constant and the operands
+  // above it are zero, so every level of the tree halves its operands
+  sum_t [SAMPLES_PER_BEAT-1:0][PADDED-1:0] leaves;
+
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
       for (int operand = 0; operand < PADDED; operand++) begin
         if (operand < N_TAPS) begin
-          leaves[sample][operand] = SUM_W'($signed(product_s1[sample][operand]));
+          leaves[sample][operand] = SUM_W'($signed(product_s2[sample][operand]));
         end else if (operand == N_TAPS) begin
           leaves[sample][operand] = ROUNDING;
         end else begin
@@ -117,23 +135,31 @@ module brd_eq_fir
     end
   end
 
-  // Stages 2 to LATENCY - 1: sum tree
-  for (genvar depth = 1; depth < LEVELS; depth++) begin : gen_tree
+  // Stages 3 to LATENCY - 1: sum tree
+  // Stage 3 takes the first two levels at once, as sums of four.
+  for (genvar depth = 2; depth < LEVELS; depth++) begin : gen_tree
     localparam int WIDTH = PADDED >> depth;
-    sum_t [SAMPLES_PER_BEAT-1:0][2*WIDTH-1:0] operands;
     sum_t [SAMPLES_PER_BEAT-1:0][WIDTH-1:0] sum_q;
 
-    if (depth == 1) begin : gen_leaves
-      assign operands = leaves;
+    if (depth == 2) begin : gen_leaves
+      always_ff @(posedge clk) begin
+        if (valid_q[depth]) begin
+          for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+            for (int operand = 0; operand < WIDTH; operand++) begin
+              sum_q[sample][operand] <= leaves[sample][4*operand] + leaves[sample][4*operand+1] +
+                  leaves[sample][4*operand+2] + leaves[sample][4*operand+3];
+            end
+          end
+        end
+      end
     end else begin : gen_inner
-      assign operands = gen_tree[depth-1].sum_q;
-    end
-
-    always_ff @(posedge clk) begin
-      if (valid_q[depth]) begin
-        for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
-          for (int operand = 0; operand < WIDTH; operand++) begin
-            sum_q[sample][operand] <= operands[sample][2*operand] + operands[sample][2*operand+1];
+      always_ff @(posedge clk) begin
+        if (valid_q[depth]) begin
+          for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+            for (int operand = 0; operand < WIDTH; operand++) begin
+              sum_q[sample][operand] <= gen_tree[depth-1].sum_q[sample][2*operand] +
+                  gen_tree[depth-1].sum_q[sample][2*operand+1];
+            end
           end
         end
       end

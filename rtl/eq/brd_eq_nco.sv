@@ -169,7 +169,7 @@ module brd_eq_nco
   logic loop_valid_l1;
   beat_flags_t loop_flags_l1;
   logic signed [SCALED_W-1:0] loop_prop_l1;
-  logic signed [SCALED_W-1:0] loop_step_l1;
+  logic signed [STEP_SUM_W-1:0] loop_step_l1;
   logic signed [FREQ_W-1:0] loop_jump_freq_l1;
   logic signed [STEP_SUM_W-1:0] loop_jump_high_l1;
   logic signed [STEP_SUM_W-1:0] loop_jump_low_l1;
@@ -488,6 +488,7 @@ module brd_eq_nco
       logic [GAIN_W-1:0] kp;
       logic [GAIN_W-1:0] ki;
       logic [BEAT_W-1:0] m;
+      logic signed [SCALED_W-1:0] step;
       m = loop_beat;
       u = te_needed ? queue_entries[queue_rd_ptr] : '0;
       scaled = {u, 8'b0};
@@ -501,9 +502,15 @@ module brd_eq_nco
         loop_prop_l1 <= scaled >>> kp;
       end
       if (ki == GAIN_W'(GAIN_OFF)) begin
-        loop_step_l1 <= '0;
+        step = '0;
       end else begin
-        loop_step_l1 <= scaled >>> ki;
+        step = scaled >>> ki;
+      end
+      if (step[SCALED_W-1:STEP_LIMIT_LOG2] != {(SCALED_W - STEP_LIMIT_LOG2){step[SCALED_W-1]}}) begin
+        loop_step_l1 <= step[SCALED_W-1] ? -STEP_SUM_W'(1 << STEP_LIMIT_LOG2) :
+            STEP_SUM_W'((1 << STEP_LIMIT_LOG2) - 1);
+      end else begin
+        loop_step_l1 <= STEP_SUM_W'(step);
       end
       loop_jump_freq_l1 <= jump_needed ? zps_jump_freq : '0;
       loop_jump_high_l1 <= jump_needed ? zps_jump_high : JUMP_HIGH_NONE;
@@ -520,30 +527,22 @@ module brd_eq_nco
   end
 
   // L2: clamps, jump terms
-  // A step of 2^26 or more leaves the F range from anywhere in it, so the
-  // integral step is clamped there to shorten the integrator's add. The step
+  // A step of 2^26 or more leaves the F range from anywhere in it, so L1
+  // clamps the integral step there to shorten the integrator's add. The step
   // is also summed with the jump less F_MAX + 1 and less F_MIN, which gives
   // the integrator its clamp decision from two adds beside its own.
   always_ff @(posedge clk) begin
     if (loop_valid_l1) begin
       logic signed [PROP_W-1:0] prop;
-      logic signed [STEP_SUM_W-1:0] step;
       if (loop_prop_l1[SCALED_W-1:PROP_W-1] !=
           {(SCALED_W - PROP_W + 1){loop_prop_l1[SCALED_W-1]}}) begin
         prop = loop_prop_l1[SCALED_W-1] ? PROP_W'(-PROP_LIMIT) : PROP_W'(PROP_LIMIT - 1);
       end else begin
         prop = PROP_W'(loop_prop_l1);
       end
-      if (loop_step_l1[SCALED_W-1:STEP_LIMIT_LOG2] !=
-          {(SCALED_W - STEP_LIMIT_LOG2){loop_step_l1[SCALED_W-1]}}) begin
-        step = loop_step_l1[SCALED_W-1] ? -STEP_SUM_W'(1 << STEP_LIMIT_LOG2) :
-            STEP_SUM_W'((1 << STEP_LIMIT_LOG2) - 1);
-      end else begin
-        step = STEP_SUM_W'(loop_step_l1);
-      end
-      loop_step_l2 <= FREQ_W'(step + STEP_SUM_W'(loop_jump_freq_l1));
-      loop_step_high_l2 <= step + loop_jump_high_l1;
-      loop_step_low_l2 <= step + loop_jump_low_l1;
+      loop_step_l2 <= FREQ_W'(loop_step_l1 + STEP_SUM_W'(loop_jump_freq_l1));
+      loop_step_high_l2 <= loop_step_l1 + loop_jump_high_l1;
+      loop_step_low_l2 <= loop_step_l1 + loop_jump_low_l1;
       loop_corr_l2  <= CORR_W'(prop) + CORR_W'(loop_jump_phase_l1);
       loop_flags_l2 <= loop_flags_l1;
     end

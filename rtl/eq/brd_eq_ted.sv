@@ -14,7 +14,7 @@ module brd_eq_ted
     parameter int N_TAPS = 10,
     parameter int N_BITS = 36480,
     // Beats wait this many cycles before the decisions, so that the mark of
-    // beat m_f has arrived when its chain runs
+    // beat m_f has arrived when its chain runs. Stage 3b is one of them.
     parameter int MARK_WAIT = 4,
     localparam int X_W = ADC_W + 3
 ) (
@@ -57,7 +57,6 @@ module brd_eq_ted
   localparam int SQUARE_W = 2 * ERROR_W - 1;
   localparam int METRIC_W = SQUARE_W + 1;
   localparam int PRODUCT_W = OUT_W + IDEAL_W;
-  localparam int TERM_W = PRODUCT_W + 1;
   localparam int CARRIED = 3;
   localparam int BITS = CARRIED + SAMPLES_PER_BEAT;
   localparam int ROWS = SAMPLES_PER_BEAT + 1;
@@ -72,9 +71,9 @@ module brd_eq_ted
   typedef logic signed [METRIC_W-1:0] difference_t;
   typedef logic signed [METRIC_W:0] margin_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [TE_W-1:0] error_sum_t;
   typedef logic [PATHS-1:0][SQUARE_W-1:0] squares_t;
+  typedef logic [PATHS/2-1:0] nearer_t;
 
   // What a beat carries along the stages besides its metrics
   typedef struct packed {
@@ -127,8 +126,10 @@ module brd_eq_ted
 
   // Wait stages
   item_t fir_item;
-  logic [MARK_WAIT:0] wait_valid;
-  item_t [MARK_WAIT:0] wait_item;
+  localparam int WAIT_STAGES = MARK_WAIT - 1;
+
+  logic [WAIT_STAGES:0] wait_valid;
+  item_t [WAIT_STAGES:0] wait_item;
 
   assign fir_item = '{
           end_token: fir_units_beat.end_token,
@@ -146,7 +147,7 @@ module brd_eq_ted
   assign wait_valid[0] = fir_units_valid;
   assign wait_item[0]  = fir_item;
 
-  for (genvar stage = 1; stage <= MARK_WAIT; stage++) begin : gen_wait
+  for (genvar stage = 1; stage <= WAIT_STAGES; stage++) begin : gen_wait
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wait_valid[stage] <= 1'b0;
@@ -165,8 +166,8 @@ module brd_eq_ted
   logic in_valid;
   item_t in_item;
 
-  assign in_valid = wait_valid[MARK_WAIT];
-  assign in_item  = wait_item[MARK_WAIT];
+  assign in_valid = wait_valid[WAIT_STAGES];
+  assign in_item  = wait_item[WAIT_STAGES];
 
   // Stage 1: errors against every target value
   logic valid_s1;
@@ -200,10 +201,18 @@ module brd_eq_ted
   end
 
   // Stage 2: squared errors
+  // Stage 3 takes the lesser square of each pair of paths that differ in the
+  // oldest bit. The lesser square has the lesser magnitude, so the pair is
+  // compared here on the errors, beside the squares.
   logic valid_s2;
   item_t item_s2;
   read_t read_s2;
   squares_t [SAMPLES_PER_BEAT-1:0] square_s2;
+  nearer_t [SAMPLES_PER_BEAT-1:0] nearer_s2;
+
+  function automatic logic [ERROR_W-1:0] magnitude(input error_t error);
+    return error[ERROR_W-1] ? -error : error;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,6 +230,10 @@ module brd_eq_ted
         for (int path = 0; path < PATHS; path++) begin
           square_s2[sample][path] <= SQUARE_W'(error_s1[sample][path] * error_s1[sample][path]);
         end
+        for (int pair = 0; pair < PATHS / 2; pair++) begin
+          nearer_s2[sample][pair] <= magnitude(error_s1[sample][pair]) <
+              magnitude(error_s1[sample][PATHS/2+pair]);
+        end
       end
     end
   end
@@ -232,6 +245,7 @@ module brd_eq_ted
   item_t hold_item_q;
   read_t hold_read_q;
   squares_t [SAMPLES_PER_BEAT-1:0] hold_square_q;
+  nearer_t [SAMPLES_PER_BEAT-1:0] hold_nearer_q;
   logic release_hold;
   logic release_next;
 
@@ -251,6 +265,7 @@ module brd_eq_ted
       hold_item_q   <= item_s2;
       hold_read_q   <= read_s2;
       hold_square_q <= square_s2;
+      hold_nearer_q <= nearer_s2;
     end
   end
 
@@ -258,6 +273,7 @@ module brd_eq_ted
   // Sample j + 1 and j + 2 of the beat come from the next beat's first two
   // squares past the end of the beat.
   squares_t [SAMPLES_PER_BEAT+1:0] square_window;
+  nearer_t [SAMPLES_PER_BEAT+1:0] nearer_window;
   logic valid_s3;
   item_t item_s3;
   read_t read_s3;
@@ -268,15 +284,13 @@ module brd_eq_ted
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
       square_window[sample] = hold_square_q[sample];
+      nearer_window[sample] = hold_nearer_q[sample];
     end
     square_window[SAMPLES_PER_BEAT]   = square_s2[0];
     square_window[SAMPLES_PER_BEAT+1] = square_s2[1];
+    nearer_window[SAMPLES_PER_BEAT]   = nearer_s2[0];
+    nearer_window[SAMPLES_PER_BEAT+1] = nearer_s2[1];
   end
-
-  function automatic logic [SQUARE_W-1:0] least(input logic [SQUARE_W-1:0] left,
-                                                input logic [SQUARE_W-1:0] right);
-    return (right < left) ? right : left;
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,8 +311,9 @@ module brd_eq_ted
             for (int p1 = 0; p1 < 2; p1++) begin
               partial_s3[sample][b0][b1][p1] <=
                   METRIC_W'(square_window[sample+1][4*b1+2*b0+p1]) +
-                  METRIC_W'(least(square_window[sample+2][4+2*b1+b0],
-                                  square_window[sample+2][2*b1+b0]));
+                  METRIC_W'(nearer_window[sample+2][2*b1+b0] ?
+                                square_window[sample+2][2*b1+b0] :
+                                square_window[sample+2][4+2*b1+b0]);
             end
           end
         end
@@ -313,13 +328,23 @@ module brd_eq_ted
     end
   end
 
-  // Stage 4: best second bit, as the margin of a first bit of 0 over 1
-  logic valid_s4;
-  item_t item_s4;
-  read_t read_s4;
-  logic has_next_s4;
-  margin_t [SAMPLES_PER_BEAT-1:0][1:0] later_difference_s4;
-  difference_t [SAMPLES_PER_BEAT-1:0][1:0][1:0] first_difference_s4;
+  // Stage 3b: lesser metric of each first bit, and the products of the rows
+  // with the ideal values in two halves of the row. Row 0 is the last sample
+  // of the beat that entered stage 4 before this one, and its products are
+  // cleared after the multiply at the first beat of a read.
+  localparam int LOW_BITS = OUT_W / 2;
+  localparam int LOW_W = LOW_BITS + 1 + IDEAL_W;
+  localparam int HIGH_W = OUT_W - LOW_BITS + IDEAL_W;
+
+  typedef logic signed [LOW_W-1:0] low_product_t;
+  typedef logic signed [HIGH_W-1:0] high_product_t;
+
+  logic valid_s3b;
+  item_t item_s3b;
+  read_t read_s3b;
+  logic has_next_s3b;
+  logic [SAMPLES_PER_BEAT-1:0][1:0][1:0][METRIC_W-1:0] least_s3b;
+  difference_t [SAMPLES_PER_BEAT-1:0][1:0][1:0] first_difference_s3b;
 
   function automatic logic [METRIC_W-1:0] least_metric(input logic [METRIC_W-1:0] left,
                                                        input logic [METRIC_W-1:0] right);
@@ -328,25 +353,87 @@ module brd_eq_ted
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4 <= 1'b0;
+      valid_s3b <= 1'b0;
     end else begin
-      valid_s4 <= valid_s3;
+      valid_s3b <= valid_s3;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      item_s4 <= item_s3;
-      read_s4 <= read_s3;
-      has_next_s4 <= has_next_s3;
-      first_difference_s4 <= first_difference_s3;
+      item_s3b <= item_s3;
+      read_s3b <= read_s3;
+      has_next_s3b <= has_next_s3;
+      first_difference_s3b <= first_difference_s3;
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
         for (int p1 = 0; p1 < 2; p1++) begin
-          later_difference_s4[sample][p1] <=
-              (METRIC_W + 1)'(least_metric(partial_s3[sample][0][0][p1],
-                                           partial_s3[sample][0][1][p1])) -
-              (METRIC_W + 1)'(least_metric(partial_s3[sample][1][0][p1],
-                                           partial_s3[sample][1][1][p1]));
+          for (int b0 = 0; b0 < 2; b0++) begin
+            least_s3b[sample][p1][b0] <= least_metric(partial_s3[sample][b0][0][p1],
+                                                      partial_s3[sample][b0][1][p1]);
+          end
+        end
+      end
+    end
+  end
+
+  // Stage 4: best second bit, as the margin of a first bit of 0 over 1
+  logic valid_s4;
+  item_t item_s4;
+  read_t read_s4;
+  logic has_next_s4;
+  margin_t [SAMPLES_PER_BEAT-1:0][1:0] later_difference_s4;
+  difference_t [SAMPLES_PER_BEAT-1:0][1:0][1:0] first_difference_s4;
+  low_product_t [ROWS-1:0][IDEALS-1:0] low_product_s4;
+  high_product_t [ROWS-1:0][IDEALS-1:0] high_product_s4;
+  logic [ROWS-1:0][OUT_W-1:0] rows;
+  logic [OUT_W-1:0] entered_y_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3b) begin
+      entered_y_q <= item_s3b.y[SAMPLES_PER_BEAT-1];
+    end
+  end
+
+  always_comb begin
+    rows[0] = entered_y_q;
+    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+      rows[sample+1] = item_s3b.y[sample];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3b) begin
+      item_s4 <= item_s3b;
+      read_s4 <= read_s3b;
+      has_next_s4 <= has_next_s3b;
+      first_difference_s4 <= first_difference_s3b;
+      for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+        for (int p1 = 0; p1 < 2; p1++) begin
+          later_difference_s4[sample][p1] <= (METRIC_W + 1)'(least_s3b[sample][p1][0]) -
+              (METRIC_W + 1)'(least_s3b[sample][p1][1]);
+        end
+      end
+      for (int row = 0; row < ROWS; row++) begin
+        for (int value = 0; value < IDEALS; value++) begin
+          logic signed [LOW_BITS:0] low_row;
+          logic signed [OUT_W-LOW_BITS-1:0] high_row;
+          low_row = $signed({1'b0, rows[row][LOW_BITS-1:0]});
+          high_row = $signed(rows[row][OUT_W-1:LOW_BITS]);
+          if (row == 0 && item_s3b.first) begin
+            low_product_s4[row][value]  <= '0;
+            high_product_s4[row][value] <= '0;
+          end else begin
+            low_product_s4[row][value]  <= LOW_W'(low_row * read_s3b.ideal[value]);
+            high_product_s4[row][value] <= HIGH_W'(high_row * read_s3b.ideal[value]);
+          end
         end
       end
     end
@@ -426,11 +513,10 @@ module brd_eq_ted
   logic all_data;
   logic [BEAT_W-1:0] last_beat;
   logic [CARRIED-1:0] carried_q;
-  logic [1:0][OUT_W-1:0] previous_y_q;
-  logic [ROWS-1:0][OUT_W-1:0] rows;
   logic [BITS-1:0] bits;
   logic [SAMPLES_PER_BEAT-1:0][1:0][1:0] decide;
   logic [SAMPLES_PER_BEAT+1:0] positive;
+  logic [1:0][OUT_W-1:0] previous_y_q;
   logic regular;
 
   assign found = mark_found_q[item_s4.read];
@@ -444,10 +530,6 @@ module brd_eq_ted
   assign mark_clear = valid_s4 && !has_next_s4;
 
   always_comb begin
-    rows[0] = item_s4.first ? '0 : previous_y_q[1];
-    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
-      rows[sample+1] = item_s4.y[sample];
-    end
     positive[0] = item_s4.first || !previous_y_q[0][OUT_W-1];
     positive[1] = item_s4.first || !previous_y_q[1][OUT_W-1];
     for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
@@ -527,7 +609,8 @@ module brd_eq_ted
           (item_s4.beat == last_beat || (item_s4.beat < last_beat && !has_next_s4));
       for (int row = 0; row < ROWS; row++) begin
         for (int value = 0; value < IDEALS; value++) begin
-          product_s5[row][value] <= PRODUCT_W'($signed(rows[row]) * read_s4.ideal[value]);
+          product_s5[row][value] <= (PRODUCT_W'(high_product_s4[row][value]) <<< LOW_BITS) +
+              PRODUCT_W'(low_product_s4[row][value]);
         end
       end
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
@@ -541,13 +624,16 @@ module brd_eq_ted
     end
   end
 
-  // Stage 6: ideal values and the error term of each sample
+  // Stage 6: the two products of the error term of each sample
+  // The difference is left to stage 7, which adds it into the first sums.
   logic [ROWS-1:0][IDEAL_INDEX_W-1:0] ideal_index;
-  term_t [SAMPLES_PER_BEAT-1:0] term;
+  product_t [SAMPLES_PER_BEAT-1:0] minuend;
+  product_t [SAMPLES_PER_BEAT-1:0] subtrahend;
   logic valid_s6;
   logic [READ_ID_W-1:0] read_s6;
   logic [BEAT_W-1:0] beat_s6;
-  term_t [SAMPLES_PER_BEAT-1:0] term_s6;
+  product_t [SAMPLES_PER_BEAT-1:0] minuend_s6;
+  product_t [SAMPLES_PER_BEAT-1:0] subtrahend_s6;
 
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
@@ -559,8 +645,8 @@ module brd_eq_ted
       end
     end
     for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
-      term[sample] = TERM_W'(product_s5[sample][ideal_index[sample+1]]) -
-          TERM_W'(product_s5[sample+1][ideal_index[sample]]);
+      minuend[sample] = product_s5[sample][ideal_index[sample+1]];
+      subtrahend[sample] = product_s5[sample+1][ideal_index[sample]];
     end
   end
 
@@ -576,7 +662,8 @@ module brd_eq_ted
     if (valid_s5) begin
       read_s6 <= item_s5.read;
       beat_s6 <= item_s5.beat;
-      term_s6 <= error_s5 ? term : '0;
+      minuend_s6 <= error_s5 ? minuend : '0;
+      subtrahend_s6 <= error_s5 ? subtrahend : '0;
     end
   end
 
@@ -633,7 +720,8 @@ module brd_eq_ted
       read_s7 <= read_s6;
       beat_s7 <= beat_s6;
       for (int part = 0; part < 4; part++) begin
-        sum_s7[part] <= TE_W'(term_s6[2*part]) + TE_W'(term_s6[2*part+1]);
+        sum_s7[part] <= TE_W'(minuend_s6[2*part]) - TE_W'(subtrahend_s6[2*part]) +
+            TE_W'(minuend_s6[2*part+1]) - TE_W'(subtrahend_s6[2*part+1]);
       end
     end
     if (valid_s7) begin
