@@ -142,5 +142,7 @@ formal-summary:
 
 # Detector proofs add themselves to FORMAL_PROOFS here
 -include $(FORMAL_SRC_DIR)/det/det_formal.mk
+# and the equalizer proofs in formal/eq/eq_formal.mk
+-include $(FORMAL_SRC_DIR)/eq/eq_formal.mk
 
 .PHONY: formal formal-run formal-summary
