@@ -35,7 +35,7 @@ typedef struct {
   int decode;
   int out_w;
   int coef_w;
-  int reset_coef;
+  int unity_coef;
   int n_taps;
   int given;
   int coef[BRD_EQ_N_TAPS_MAX];
@@ -112,9 +112,6 @@ static void setup_equalizer(const options_t *options, setup_t *setup) {
   if (brd_eq_cfg_set(&setup->cfg, 7, options->out_w, options->n_taps, 6, 36480) != 0)
     fail("equalizer configuration refused");
 
-  /* Another COEF_W keeps the binary point two bits below the top, so the FIR shift follows it */
-  setup->cfg.fir_shift += options->coef_w - BRD_EQ_COEF_W;
-
   brd_eq_regs_reset(&setup->cfg, &regs);
   if (options->loop_gain) regs.loop_gain = options->loop_gain;
   if (options->zps) regs.zps = options->zps;
@@ -123,21 +120,22 @@ static void setup_equalizer(const options_t *options, setup_t *setup) {
     regs.sync_ctrl = (regs.sync_ctrl & 0xFFFFu) | (uint32_t)options->sync_thresh << 16;
   brd_eq_regs_params(&regs, &setup->params);
 
-  /* The MMSE set is trained at COEF_W 10 and scaled */
+  /* MMSE set at COEF_W 10 */
   brd_eq_channel_default(&channel, &setup->cfg, 1.0, options->snr_db);
   channel.pw50 = options->pw50;
   brd_rng_seed(&rng, 1, 0xE0AA);
-  setup->cfg.fir_shift -= options->coef_w - BRD_EQ_COEF_W;
   if (brd_eq_mmse_train(&setup->cfg, &channel, setup->params.target, &rng, 1 << 16,
                         setup->exact) != 0)
     fail("MMSE training failed");
+
+  /* Another COEF_W keeps the binary point two bits below the top, so the FIR shift follows it */
   setup->cfg.fir_shift += options->coef_w - BRD_EQ_COEF_W;
   for (i = 0; i < setup->cfg.n_taps; i++) {
     double rounded;
 
     setup->exact[i] *= scale;
     rounded = floor(setup->exact[i] + 0.5);
-    if (options->reset_coef) rounded = i == setup->cfg.main_tap ? 256.0 * scale : 0.0;
+    if (options->unity_coef) rounded = i == setup->cfg.main_tap ? 256.0 * scale : 0.0;
     if (options->given) rounded = options->coef[i];
     if (rounded < -limit) rounded = -limit;
     if (rounded > limit - 1.0) rounded = limit - 1.0;
@@ -724,7 +722,7 @@ static void usage(FILE *stream) {
           "  --no-decode        stop after the detector\n"
           "  --out-w N          OUT_W (8)\n"
           "  --coef-w N         COEF_W, a model-only width (10)\n"
-          "  --reset-coef       load the reset set instead of the MMSE set\n"
+          "  --unity-coef       load 1.0 at MAIN_TAP alone instead of the MMSE set\n"
           "  --coef LIST        load this set, comma-separated\n"
           "  --n-taps N         N_TAPS (10)\n"
           "  --loop-gain HEX    LOOP_GAIN word\n"
@@ -754,7 +752,7 @@ static int parse(int argc, char **argv, options_t *options) {
       {"pw50", required_argument, 0, 'p'},      {"offset-max", required_argument, 0, 'o'},
       {"sectors", required_argument, 0, 's'},   {"no-decode", no_argument, 0, 'n'},
       {"out-w", required_argument, 0, 'w'},     {"coef-w", required_argument, 0, 'W'},
-      {"reset-coef", no_argument, 0, 'R'},      {"loop-gain", required_argument, 0, 'g'},
+      {"unity-coef", no_argument, 0, 'R'},      {"loop-gain", required_argument, 0, 'g'},
       {"coef", required_argument, 0, 'L'},      {"n-taps", required_argument, 0, 'N'},
       {"zps", required_argument, 0, 'z'},       {"mode", required_argument, 0, 'm'},
       {"thresh", required_argument, 0, 'T'},    {"preamble", required_argument, 0, 'P'},
@@ -792,7 +790,7 @@ static int parse(int argc, char **argv, options_t *options) {
       case 'n': options->decode = 0; break;
       case 'w': options->out_w = atoi(optarg); break;
       case 'W': options->coef_w = atoi(optarg); break;
-      case 'R': options->reset_coef = 1; break;
+      case 'R': options->unity_coef = 1; break;
       case 'N': options->n_taps = atoi(optarg); break;
       case 'L': {
         char *next = optarg;
