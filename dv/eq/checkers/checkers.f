@@ -10,3 +10,5 @@ dv/eq/checkers/brd_eq_out_checker.sv
 dv/eq/checkers/brd_eq_out_bind.sv
 dv/eq/checkers/brd_eq_regs_checker.sv
 dv/eq/checkers/brd_eq_regs_bind.sv
+dv/eq/checkers/brd_eq_formal_rules_checker.sv
+dv/eq/checkers/brd_eq_formal_rules_bind.sv
