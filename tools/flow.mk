@@ -198,14 +198,14 @@ endef
 # ---------------------------------------------------------------------------
 
 # Figures of one synthesis run, its macros by type and by unit, and the
-# endpoints of its worst paths
+# endpoints of its worst paths. A block without macros prints no macro lines.
 # $(1) synthesis folder
 define synth_summary
 [ -f $(1)/synth.log ] && [ -f $(1)/out/net.v ] || { echo "no synthesis in $(1)"; exit 1; }
 grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' $(1)/synth.log
 grep -E '^Note: \[FLOW-04[0-6]\]' $(1)/synth.log
-grep -E '^ +[0-9]+ +[0-9.]+ +fakeram7_' $(1)/synth.log | awk '{ print "macros " $$3 " " $$1 }'
-grep -oE '^ *fakeram7_[0-9x]+ +\\?([a-z_]+\[[0-9]+\]\.)?u_[a-z]+' $(1)/out/net.v | \
+{ grep -E '^ +[0-9]+ +[0-9.]+ +fakeram7_' $(1)/synth.log || true; } | awk '{ print "macros " $$3 " " $$1 }'
+{ grep -oE '^ *fakeram7_[0-9x]+ +\\?([a-z_]+\[[0-9]+\]\.)?u_[a-z]+' $(1)/out/net.v || true; } | \
   awk '{ sub(/^\\/, "", $$2); sub(/^[a-z_]+\[[0-9]+\]\./, "", $$2); count[$$1 " in " $$2]++ } END { for (key in count) print "macros " key " " count[key] }' | sort
 grep -E '^Endpoint ' $(1)/synth.log
 endef
