@@ -90,3 +90,32 @@ D4     GAIN and GAIN_SHIFT were live registers, so a change in     wrong result 
        mid-sector gave one codeword two scales, split inside                       parameter set and follow each window's bank     traffic, bit-exact.
        eight windows at once.                                                      bit.
 =====  ==========================================================  ==============  ==============================================  ==================================================
+
+Equalizer
+---------
+
+The equalizer's plan was reviewed the same way before its RTL, by a reviewer who had only the requirements, the detector's plan and the equalizer's plan, and who worked each case by hand and with small models of the loops. The rows below are the faults found, each fixed in the plan. The tests named are those of ``dv/tests/eq_top.list``, and the proofs those of ``formal/eq``.
+
+=====  ==========================================================  ==============  ==============================================  ==================================================
+row    failing case                                                severity        fix                                             covered by
+=====  ==========================================================  ==============  ==============================================  ==================================================
+E1     On the 1100 preamble a decision-feedback slicer has a       hang of the     Preamble-aided decisions until the mark: the    ``phases`` (reads from start phases spread over a
+       second self-consistent state one bit late, in which the     timing loop,    preamble level with the sign of y(k), and no    bit period) and ``decision_state`` (reads whose
+       Mueller-Mueller error is +0.5 at every sample whatever the  every read a    timing error from a beat whose signs break the  mark and first data bits give every carried pair
+       phase, so T winds to its clamp.                             sync miss       pattern's period.                               of decisions), each locking, finding its mark and
+                                                                                                                                   bit-exact to the model.
+E2     Decision-feedback decisions weigh only the first target     target miss     The mark is found by correlating the FIR        ``mark_offsets`` (a mark ending at each of the
+       tap, err on 14% of bits at the chain's operating point,     (lock, error    output with the mark's ideal values at the      eight offsets of a beat), the lock runs of the
+       and miss a 32-bit mark in 16% of reads.                     rate)           eight offsets of a beat, and DATA decisions     model and ``make eq-fer`` (sync misses at every
+                                                                                   come from FDTS/DF of depth 2.                   point, FDTS/DF beside a 4-state Viterbi).
+E3     About 17 beats from the NCO to the loop filter: no gain     target miss     Two ZPS windows G beats apart give the          ``offsets`` (-0.2%, 0 and +0.2%, and T at both
+       pair pulls in a 0.2% offset within 8,000 bits, and a        (lock)          frequency and the phase, extrapolated to the    ends of its range), the model's self-test lock
+       single ZPS jump lands 0.35 T stale.                                         beat of the jump. The loop then tracks a        runs, and the loop's step response at D_T in
+                                                                                   residual at D_T.                                ``make eq-wordlength``.
+E4     The mark ends at position 7 of a beat and tlast follows     lost sector     A read that has found its mark always sends at  ``end_after_mark`` (a read ending at each of the
+       within 8T + 3 samples: no data sample is formed, and the                    least one beat, zero-padded, with tlast and     eight positions right after its mark, one sector
+       short-read rule sends nothing.                                              its tag.                                        each), and the proof that every read gives exactly
+                                                                                                                                   one output sector in order (``make formal``).
+=====  ==========================================================  ==============  ==============================================  ==================================================
+
+The model's lock runs found the default format of the plan too short. With a preamble of 1,024 bits the ZPS jump and the first ACQ errors came too late for reads whose gate opened late, and about 1% of reads found their mark at the wrong bit whatever the gains. The default format now has a preamble of 2,048 bits and a ZPS gap of 64 beats (see :doc:`eq_interface`).
