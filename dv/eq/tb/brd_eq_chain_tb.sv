@@ -20,7 +20,6 @@ module brd_eq_chain_tb;
   localparam logic [31:0] CHAIN_LMS = 32'h0000_0801;
   localparam int BANK_AFTER_FIRST_COMMIT = 1;
 
-
   // Detector SNR reference: target energy at a peak of 80 LSB
   localparam real TARGET_ENERGY = 2400.0;
 
