@@ -42,7 +42,7 @@ module brd_formal_eq_frame
 
   // Longest read in input beats, and most beats the NCO forms of one read.
   // The credit proof takes sectors of 16 beats, so that four reads in flight
-  // can fill the output queue.
+  // can take all 64 credits.
   localparam int READ_LIMIT = 4;
 `ifdef BRD_FORMAL_EQ_CREDIT
   localparam int SECTOR_BITS = 128;
