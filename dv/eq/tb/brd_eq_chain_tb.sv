@@ -33,13 +33,6 @@ module brd_eq_chain_tb;
   localparam int LINK_W = brd_det_pkg::OUT_DATA_W;
   localparam int TAG_W = brd_eq_pkg::TAG_W;
 
-  // Data bits of the slot's next channel read, in place of random ones
-  import "DPI-C" function int brd_eq_dpi_set_bit(
-    input int slot,
-    input int k,
-    input int value
-  );
-
   logic clk;
   logic rst_n;
 
@@ -459,7 +452,7 @@ module brd_eq_chain_tb;
     sample_beat_t expected;
 
     for (int k = 0; k < N_BITS; k++)
-      if (brd_eq_dpi_set_bit(read, k, codeword_bit(symbols, k)) != 0)
+      if (brd_eq_tb_pkg::brd_eq_dpi_set_bit(read, k, codeword_bit(symbols, k)) != 0)
         test_fail("equalizer model took no data bits");
     period = 1.0 + PERIOD_SPREAD * (real'(rng.range(-1000, 1000)) / 1000.0);
     adc_beats = brd_eq_tb_pkg::brd_eq_dpi_channel(read, read_seed, period, PW50,

@@ -41,6 +41,7 @@ int brd_eq_dpi_channel(int slot, int seed, double t, double pw50, double snr_db,
                        double jitter_share, int gate, int data_bits, int tail, int truncate,
                        int mark);
 int brd_eq_dpi_preamble(int preamble_bits);
+int brd_eq_dpi_set_bit(int slot, int k, int value);
 int brd_eq_dpi_adc_beat(int slot, int b, int *samples);
 int brd_eq_dpi_set_adc_beat(int slot, int b, const int *samples);
 int brd_eq_dpi_adc_beats(int slot);

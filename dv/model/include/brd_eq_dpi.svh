@@ -72,8 +72,9 @@ import "DPI-C" function void brd_eq_dpi_read_open(input int open);
 // the preamble bit where the read gate opens, or -1 for a random one of
 // the first 256. truncate keeps only that many input beats (0 keeps all).
 // mark 0 writes preamble in place of the mark. It returns the number of
-// input beats. preamble sets the preamble length of later reads (1,024
-// after open).
+// input beats. preamble sets the preamble length of later reads (2,048
+// after open). set_bit gives data bit k of the slot's next channel read;
+// once data_bits bits are set they are written in place of random ones.
 import "DPI-C" function int brd_eq_dpi_channel(
   input int  slot,
   input int  seed,
@@ -88,6 +89,11 @@ import "DPI-C" function int brd_eq_dpi_channel(
   input int  mark
 );
 import "DPI-C" function int brd_eq_dpi_preamble(input int preamble_bits);
+import "DPI-C" function int brd_eq_dpi_set_bit(
+  input int slot,
+  input int k,
+  input int value
+);
 import "DPI-C" function int brd_eq_dpi_adc_beat(
   input  int slot,
   input  int b,

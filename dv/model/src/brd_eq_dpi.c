@@ -21,6 +21,8 @@ typedef struct {
   int load;
   int load_coef[BRD_EQ_N_TAPS_MAX];
   brd_eq_read_t read;
+  uint8_t *data; /* data bits set for the next channel read */
+  int data_count;
 } eq_slot_t;
 
 static brd_eq_cfg_t eq_cfg;
@@ -63,6 +65,7 @@ int brd_eq_dpi_open(int adc_w, int out_w, int n_taps, int interp_taps, int n_bit
   for (index = 0; index < BRD_EQ_SLOTS; index++) {
     brd_eq_channel_free(&eq_slots[index].written);
     brd_eq_read_free(&eq_slots[index].read);
+    free(eq_slots[index].data);
     memset(&eq_slots[index], 0, sizeof(eq_slot_t));
   }
   eq_ready = 0;
@@ -133,12 +136,29 @@ int brd_eq_dpi_channel(int slot, int seed, double t, double pw50, double snr_db,
   channel.data_bits = data_bits;
   channel.tail_bits = tail;
   channel.truncate_beats = truncate;
+  if (entry->data_count >= data_bits && data_bits > 0) channel.data = entry->data;
   brd_rng_seed(&rng, (uint64_t)(uint32_t)seed, STREAM_CHANNEL);
   if (brd_eq_channel_run(&channel, &rng, &entry->written) != 0) return -1;
   entry->capacity = entry->written.adc_beats;
   entry->adc_beats = entry->written.adc_beats;
   entry->ran = 0;
   return entry->adc_beats;
+}
+
+int brd_eq_dpi_set_bit(int slot, int k, int value) {
+  eq_slot_t *entry = get_slot(slot, "brd_eq_dpi_set_bit");
+  uint8_t *data;
+
+  if (!entry || k < 0) return -1;
+  if (k >= entry->data_count) {
+    data = (uint8_t *)realloc(entry->data, (size_t)k + 1);
+    if (!data) return -1;
+    memset(data + entry->data_count, 0, (size_t)(k + 1 - entry->data_count));
+    entry->data = data;
+    entry->data_count = k + 1;
+  }
+  entry->data[k] = (uint8_t)(value & 1);
+  return 0;
 }
 
 int brd_eq_dpi_preamble(int preamble_bits) {
