@@ -366,7 +366,7 @@ module brd_eq_lms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int tap = 0; tap < N_TAPS; tap++) begin
-        acc_q[tap] <= (tap == MAIN_TAP) ? ACC_W'(1 << (COEF_FRAC + LMS_FRAC)) : '0;
+        acc_q[tap] <= {coef_reset(N_TAPS, tap), LMS_FRAC'(0)};
       end
     end else if (load) begin
       for (int tap = 0; tap < N_TAPS; tap++) begin
