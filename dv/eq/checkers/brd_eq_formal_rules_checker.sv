@@ -19,6 +19,10 @@ module brd_eq_formal_rules_checker
     input logic                          m_axis_tready,
     input logic                          m_axis_tlast,
     // Internal state
+    input logic                          exit_valid,
+    input logic                          exit_end_token,
+    input logic [READ_ID_W-1:0]          exit_read,
+    input logic [BEAT_W-1:0]             exit_beat,
     input logic                          head_valid,
     input logic [READ_ID_W-1:0]          head_read,
     input logic [$clog2(DEPTH+1)-1:0]    reserved,
@@ -88,6 +92,13 @@ module brd_eq_formal_rules_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fire |-> (m_axis_tlast ? sent + 1 == expected : sent + 1 < expected))
   else $error("sector beat %0d with tlast %b, %0d beats expected", sent, m_axis_tlast, expected);
+
+  // The mark outcome comes as its deciding beat or token leaves the delay line
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_units_valid |-> exit_valid && exit_read == sync_units_mark.read &&
+      exit_beat == sync_units_mark.beat && !(exit_end_token && sync_units_mark.found))
+  else $error("mark outcome of slot %0d beat %0d away from its exit", sync_units_mark.read,
+               sync_units_mark.beat);
 
   // Every credit taken is a beat or token in flight, waiting or queued
   assert property (@(posedge clk) disable iff (!rst_n)
