@@ -23,7 +23,7 @@ module brd_eq_cover_checker
     input logic                                     out_regs_found,
     input logic                                     out_regs_short,
     input logic                                     out_regs_miss,
-    input logic                                     out_regs_length_error,
+    input logic                                     in_regs_length_error,
     // Window and beat issue
     input logic                                     in_nco_valid,
     input logic                                     nco_in_ready,
@@ -89,7 +89,7 @@ module brd_eq_cover_checker
   c_miss_by_early_end: cover property (@(posedge clk) disable iff (!rst_n) sync_missed && sync_end_token);
   c_miss_reported: cover property (@(posedge clk) disable iff (!rst_n) out_regs_done && out_regs_miss);
   c_short_read: cover property (@(posedge clk) disable iff (!rst_n) out_regs_done && out_regs_short);
-  c_length_error: cover property (@(posedge clk) disable iff (!rst_n) out_regs_done && out_regs_length_error);
+  c_length_error: cover property (@(posedge clk) disable iff (!rst_n) in_regs_length_error);
 
   // Mark offsets
   function automatic logic mark_at(input logic [2:0] offset);
@@ -158,7 +158,7 @@ bind brd_eq_top brd_eq_cover_checker #(
     .out_regs_found        (out_regs_found),
     .out_regs_short        (out_regs_short),
     .out_regs_miss         (out_regs_miss),
-    .out_regs_length_error (out_regs_length_error),
+    .in_regs_length_error  (in_regs_length_error),
     .in_nco_valid          (in_nco_valid),
     .nco_in_ready          (nco_in_ready),
     .issue_beat            (u_nco.issue_beat),

@@ -12,3 +12,4 @@ dv/eq/checkers/brd_eq_regs_checker.sv
 dv/eq/checkers/brd_eq_regs_bind.sv
 dv/eq/checkers/brd_eq_formal_rules_checker.sv
 dv/eq/checkers/brd_eq_formal_rules_bind.sv
+dv/eq/checkers/brd_eq_cover_checker.sv
