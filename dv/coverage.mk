@@ -243,11 +243,13 @@ coverage-report:
 # Equalizer benches as bench:file list, and their runs, chosen as for the
 # detector by the +test= name of their lines in the equalizer's lists
 # (EQ_COVERAGE_TESTS_<list name>, where * takes every line). No line of these
-# benches runs in Verilator outside this target.
+# benches runs in Verilator outside this target. A run takes seconds, so
+# every line but perf is taken, and the builds set the time.
 EQ_COVERAGE_BENCHES ?= brd_eq_top_tb:dv/eq/cfg/default.f brd_eq_top_tb:dv/eq/cfg/a6_o6_t6_i4_n256.f \
   brd_eq_nco_tb:dv/eq/unit/nco/tb.f brd_eq_core_tb:dv/eq/unit/core/tb.f brd_eq_back_tb:dv/eq/unit/back/tb.f
-EQ_COVERAGE_TESTS_default ?= events coef_load regs reset_mid
-EQ_COVERAGE_TESTS_a6_o6_t6_i4_n256 ?= random events end_after_mark coef_load lms counters reset_mid regs
+EQ_COVERAGE_TESTS_default ?= random events phases decision_state offsets mark_offsets end_after_mark back_to_back \
+  coef_load regs_mid_read lms regs counters reset_mid
+EQ_COVERAGE_TESTS_a6_o6_t6_i4_n256 ?= *
 EQ_COVERAGE_TESTS_tb ?= *
 EQ_COVERAGE_LISTS ?= dv/tests/eq_top.list dv/tests/eq_units.list
 COVERAGE_EXCLUSIONS += $(if $(EQ_COVERAGE_BENCHES),dv/coverage/eq_exclusions.txt)
