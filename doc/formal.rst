@@ -499,3 +499,105 @@ What is argued only
 * Everything is proved at the formal configuration only.
 
 The proved rules are also assertions of the bound checkers: the brd_det_out checker asserts the window order with tags and tlast and the output hold, the brd_det_engine checker that a sample slot is not written after its window closed or while its backward pass reads it, nor closed again before its release, and the brd_det_regs checker the bank counts, the copy only with no window in flight and the copy of a pending commit into a free idle bank.
+
+Equalizer proofs
+----------------
+
+The framing, sector order, credit, port and loop rules of brd_eq_top are proved at an equalizer configuration small enough for the solvers: ADC_W = 6, OUT_W = 6, N_TAPS = 6, INTERP_TAPS = 4 and N_BITS = 16, set in ``formal/eq/brd_eq_formal_cfg_pkg.sv``. A sector then has two output beats. Every read takes its READ_BEATS_MAX from a free register value of 1 to 4, so reads end on tlast or at one to four beats without it, and the mode beat counts do not enter, because the mark search is a free input. The wrappers are in ``formal/eq/`` and the proofs are listed in ``formal/eq/eq_formal.mk``, which ``formal/formal.mk`` includes and which also lets the runs find their ``.sby`` files in ``formal/eq``. The rows of their deliberate test bugs are in the same table as the others.
+
+The datapath is cut as for the detector. ``formal/eq/brd_formal_eq_frame.sv`` keeps brd_eq_in and brd_eq_out and replaces the rest by models that keep the rules of the units they stand for:
+
+* The NCO takes the beats of one read at a time and none after the read's last beat until its end token, forms beats only once a beat of the read is in, sends the end token only after the last beat is in, and issues a beat or the token only against a credit. Beat m carries its number and the end token the number of beats formed. Whether and when it takes a beat, forms a beat or sends the token is free, up to four beats a read.
+* Every issued beat or token reaches ``fir_units_valid`` 8 cycles later, the latency at this configuration (two issue stages, two interpolator stages and the four-stage FIR). The samples are free.
+* The mark search gives one outcome a read in the cycle the deciding beat leaves the delay line of brd_eq_out, as brd_eq_sync does: found at a beat with any offset, missed at a beat, or missed at the end token when the read has none yet. Which beat decides is free.
+* The LMS read-back set of a read that found its mark comes at a free time from the cycle its outcome is known until its slot is released, at most once.
+
+``formal/eq/brd_formal_eq_loop.sv`` drives brd_eq_nco with free input beats, parameters, ZPS results, credits and LMS progress. The timing errors are free under the ordering rule of brd_eq_ted: while the loop is set up for a read or runs it, every error that carries the read's slot is an error of that read, of a beat already issued, in beat order and one a beat. Errors of other slots, and all errors while the loop is idle, are free. A read forms fewer than 2^17 - 1 beats, because READ_BEATS_MAX is at most 65,535 and T is at least 15/16, so the proof assumes that the beat counter never reaches its top value.
+
+==============  ==============  ==========================================================  ======================  =========
+proof           units           what is proved                                              method                  time
+==============  ==============  ==========================================================  ======================  =========
+eq_loop         brd_eq_nco      the step into beat m takes the error of beat m - D_T of     k-induction, 3 steps,   120 s
+                                the loop's own read with its value, no error of another     unbounded
+                                read enters the error queue, and no queued error is taken
+                                by the step of another beat
+eq_order        brd_eq_in,      every accepted input beat reaches the NCO with the slot,    bounded, 29 cycles      94 s
+                brd_eq_out      first, last and length error flags of a reference
+                                framing (tlast, or beat READ_BEATS_MAX - 1 without it),
+                                no output beat leaves without an open read, the sector of
+                                a read leaves after those of all earlier reads with the
+                                read's tag on every beat and tlast after exactly the beats
+                                of its outcome, and a held beat stays offered with its tag
+eq_credit       brd_eq_in,      the output queue is never written when full, at most 64     k-induction, 2 steps,   26 s
+                brd_eq_out      credits are taken, and every credit taken is a beat or      unbounded
+                                token in flight, a formed beat waiting or pushed, or a
+                                beat in the queue
+eq_handshake    brd_eq_in,      s_axis_tready, m_axis_tvalid and apb_pready are low in      k-induction, 2 steps,   5 s
+                brd_eq_out,     reset, and an offered beat that is held keeps its data and  unbounded
+                brd_eq_regs     tlast while it is offered, with reset asserted at any time
+==============  ==============  ==========================================================  ======================  =========
+
+The times are those of ``make formal-<name>`` on the shared machine with other work running.
+
+Loop error order
+~~~~~~~~~~~~~~~~
+
+A free input picks one timing error at the port, of any read. The wrapper notes its beat and value and whether it is an error of the loop's own read, and follows it into the error queue with the write pointer it takes. It asserts that only an error of the loop's own read enters the queue, that the step into beat m finds the picked error at the head of the queue with its value when the error is of beat m - D_T, and that no step of another beat takes it. Since any error can be picked, every step takes exactly the error of beat m - D_T. The proof closes by k-induction at 3 steps with lemmas on the queue (its count, pointers and the beats it holds, from the one the next step takes to the last pushed), on the beats issued and reserved in the loop, and on the place of the picked error. Its base task, a bounded run of 40 cycles without the lemmas, reaches the first step that takes an error (beat D_T = 32), so that its deliberate test bug fails with a trace.
+
+Sector order
+~~~~~~~~~~~~
+
+A reference framing in the wrapper splits the input stream into reads as :doc:`eq_interface` defines them and gives each read the next slot in turn. eq_order asserts that brd_eq_in hands every accepted beat to the NCO with exactly those flags. A free input picks one read at its first beat. The wrapper notes its tag and counts the reads open ahead of it at the NCO and at the output, follows its beats through the NCO model and the delay line, and notes its outcome. When all sectors ahead of it have left, every output beat must carry its tag, and the beat with tlast must be number max(1, ceil(n / 8)) of the sector, at most N_BITS / 8, for a read that found its mark (n the data samples formed), or the first beat for a miss. Since any read can be picked and tags are free, no sector is lost, repeated or taken out of order. Only one bit of the tag is free, because brd_eq_in copies the tag bit by bit.
+
+At two beats a sector and at most four reads in flight (one a parameter slot each) the output queue never holds more than eight beats. The order proof therefore runs with a queue of eight entries and its head (a defparam of the wrapper on ``u_out.u_fifo.DEPTH``) and asserts that the queue is never written when full. Up to that point the queue of 64 entries behaves alike, because both are the same module and neither fills.
+
+eq_order is bounded at 29 cycles. PDR ran 15 minutes with the queue of 64 entries and 14 minutes with the queue of eight without closing, and bounded model checking slows to minutes a cycle past about 30 cycles. An unbounded proof needs lemmas on the queue contents (the read and sector of every entry), which we have not written. The covers reach the sector of a sync miss, of a read closed at READ_BEATS_MAX without tlast, of a short read, of a read whose mark ends its last formed beat, and a full sector, each for the picked read at steps 21 to 23. The first sector can leave 21 cycles after reset, and a slot is released only after its sector, so the bound does not reach the sector of a read that reuses a slot. That step is argued from the slot release rule and checked in simulation by the sector queue of the brd_eq_out checker. Two more faults, each tried once on a copy in the same way, fail the bounded proof too: a read not closed at READ_BEATS_MAX (``a_in_frame`` at step 2) and a sector closed after its first beat (``a_sector_beats`` at step 22).
+
+Credit
+~~~~~~
+
+eq_credit runs the same wrapper with sectors of 128 bits (16 beats) and up to 24 beats a read, so that four reads in flight can take all 64 credits. It proves by k-induction at 2 steps that the credit count equals the beats and tokens in flight and in the delay line, plus a formed beat waiting for its push, the push stage, the queue and its head, that the NCO sees a credit only while the count is below 64, and that the queue is never written when full. The queue holds 64 entries and its head, so the credit keeps one entry spare. Its base task runs 30 cycles without the lemmas. Every credit is one issued beat or token, so the cover needs at least 64 issues and is reached at step 73. Its search skips the first 70 steps (sby's ``skip``), because checking each of them for the cover took 12 minutes on the loaded machine, against about 3 minutes with the skip.
+
+Ports
+~~~~~
+
+eq_handshake drives the reset through brd_rst_sync from a free input, low in the first cycle and free after that, and adds brd_eq_regs for ``apb_pready``. The beat held at the head of the output queue keeps its data and tlast while it stays offered. That it stays offered and keeps its tuser depends on the slot of its read, and is asserted by eq_order.
+
+Deliberate test bugs and covers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  ==============================================================  ===============================================
+proof           deliberate test bug                                             verdict on the copy
+==============  ==============================================================  ===============================================
+eq_loop         the loop steps beat m with the error of beat m - D_T + 1        fails, ``a_no_other`` at step 35
+eq_order        a read's slot is freed at its close before its sector is taken  fails, ``a_sector_tag`` at step 21
+eq_credit       every beat leaving the delay line gives its credit back,        fails, ``a_credit_bound`` at step 22 of the
+                formed or not                                                   base task
+eq_handshake    ``s_axis_tready`` is high in reset, where the slots read as     fails, ``a_reset_ports`` at step 0
+                free
+==============  ==============================================================  ===============================================
+
+==============  ==========================================================================================================
+proof           covers reached
+==============  ==========================================================================================================
+eq_loop         the step into beat 32 takes the picked error (step 36), and an error of another slot arrives while the loop
+                runs (step 4)
+eq_order        the picked read's sector leaves after a sync miss (step 21), after a close at READ_BEATS_MAX without tlast
+                (step 21), as a short read (step 22), with the mark at the end of its last formed beat (step 22), and in
+                full (step 23)
+eq_credit       the NCO holds a beat for want of credit with all 64 credits taken (step 73)
+eq_handshake    a held beat is taken (step 24), a reset meets an offered beat (step 24), and an input beat is taken in the
+                first cycle after that reset (step 27)
+==============  ==========================================================================================================
+
+What is argued only
+~~~~~~~~~~~~~~~~~~~
+
+* The models of the NCO, the datapath latency, the mark search and the LMS read-back in eq_order and eq_credit, and the ordering rule of the timing errors in eq_loop. In simulation the brd_eq_nco checker asserts that each step takes TE(m - D_T) of the loop's own read, and brd_eq_formal_rules_checker that the mark outcome comes as its deciding beat or token leaves the delay line. The other rules of the models are not asserted.
+* eq_order beyond 29 cycles, and with it the reuse of a slot, as said above.
+* The 8-cycle latency of the model. The credit count does not depend on it, and the order of the items does not change with it.
+* The bound on the beats of a read that eq_loop assumes, as said above.
+* That the queue of eight entries stands for the queue of 64, as said above, and that one tag bit stands for all.
+* Everything is proved at the formal configuration only, the credit at sectors of 128 bits.
+
+The proved rules are also assertions of the bound checkers. The brd_eq_out checker asserts the output hold with tuser, the sector order by tag, the queue bound and the credit bound, the brd_eq_in checker the framing and the reset rule of ``s_axis_tready``, the port checker the reset rules of all three ports, and the brd_eq_nco checker the loop error. ``dv/eq/checkers/brd_eq_formal_rules_checker.sv`` adds the sector length of every read from its outcome and formed beats, the credit count, the full queue and the timing of the mark outcome. It is bound through ``dv/eq/checkers/checkers.f`` in the top-level tests, and it passed the top-level events test (seed 2) in the simulator. The back testbench has a file list of its own without it. We ran that testbench once with the checker added to a copy of its list (seeds 1 and 2), and it passed.
