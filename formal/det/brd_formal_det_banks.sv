@@ -36,34 +36,20 @@ module brd_formal_det_banks
 
   assign rst_n = started;
 
-  // APB4 access rules
-  logic apb_wait_q;
-  logic [11:0] apb_paddr_q;
-  logic apb_pwrite_q;
-  logic [31:0] apb_pwdata_q;
-  logic [3:0] apb_pstrb_q;
   logic apb_pready;
 
-  always_ff @(posedge clk) begin
-    apb_wait_q   <= apb_psel && !(apb_penable && apb_pready);
-    apb_paddr_q  <= apb_paddr;
-    apb_pwrite_q <= apb_pwrite;
-    apb_pwdata_q <= apb_pwdata;
-    apb_pstrb_q  <= apb_pstrb;
-  end
-
-  always_comb begin
-    if (!started) begin
-      m_apb_idle_at_start : assume (!apb_psel);
-    end else if (apb_wait_q) begin
-      m_apb_access :
-      assume (apb_psel && apb_penable && apb_paddr == apb_paddr_q &&
-              apb_pwrite == apb_pwrite_q && apb_pwdata == apb_pwdata_q &&
-              apb_pstrb == apb_pstrb_q);
-    end else begin
-      m_apb_setup : assume (!apb_penable);
-    end
-  end
+  // APB4 access rules
+  brd_formal_det_apb u_apb (
+      .clk        (clk),
+      .started    (started),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pready (apb_pready)
+  );
 
   // Windows of the detector. A sector opens its first window on the active
   // bank and the rest on the same bank. The newest window of an open sector

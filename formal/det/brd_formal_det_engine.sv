@@ -143,8 +143,11 @@ module brd_formal_det_engine
   // side when its sample slot is released
   brd_det_window_t [1:0] record_q;
   brd_det_window_t [1:0] leaving_q;
+  brd_det_window_t [1:0] window_q;
   logic [1:0][BEATS_W-1:0] unread_q;
   logic [1:0] ready_q;
+  logic [1:0] done_q;
+  logic [1:0] pending_q;
   logic [1:0] read_before_q;
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
@@ -161,11 +164,19 @@ module brd_formal_det_engine
       if (engine_in_release[slot]) begin
         leaving_q[slot] <= record_q[slot];
       end
+      window_q[slot] <= engine_out_window[slot];
+      done_q[slot] <= out_engine_rd_done && out_engine_rd_slot == 1'(slot);
       if (!rst_n) begin
         unread_q[slot] <= '0;
         ready_q[slot] <= 1'b0;
+        pending_q[slot] <= 1'b0;
         read_before_q[slot] <= 1'b0;
       end else begin
+        if (engine_in_release[slot]) begin
+          pending_q[slot] <= 1'b1;
+        end else if (engine_out_ready[slot] && !ready_q[slot]) begin
+          pending_q[slot] <= 1'b0;
+        end
         if (out_engine_rd_en && out_engine_rd_slot == 1'(slot)) begin
           read_before_q[slot] <= 1'b1;
         end
@@ -187,6 +198,14 @@ module brd_formal_det_engine
         a_output_slot_unread :
         assert (!(u_engine.soft_wr_en && u_engine.soft_wr_slot == 1'(slot) &&
                   (unread_q[slot] != '0 || engine_out_ready[slot])));
+        a_release_closed :
+        assert (!engine_in_release[slot] ||
+                (closed_q[slot] && !pending_q[slot] && !engine_out_ready[slot]));
+        a_ready_after_release : assert (!(engine_out_ready[slot] && !ready_q[slot]) || pending_q[slot]);
+        a_output_freed : assert (!done_q[slot] || !engine_out_ready[slot]);
+        a_output_held :
+        assert (!ready_q[slot] || done_q[slot] ||
+                (engine_out_ready[slot] && engine_out_window[slot] == window_q[slot]));
         c_output_slot_rewritten :
         cover (u_engine.soft_wr_en && u_engine.soft_wr_slot == 1'(slot) && read_before_q[slot]);
       end

@@ -76,24 +76,17 @@ module brd_formal_det_in
 
   // Input held until taken
   logic s_held_q;
-  logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0] s_data_q;
-  logic s_last_q;
-  logic [TAG_W-1:0] s_user_q;
 
-  always_ff @(posedge clk) begin
-    s_held_q <= s_axis_tvalid && !s_axis_tready;
-    s_data_q <= s_axis_tdata;
-    s_last_q <= s_axis_tlast;
-    s_user_q <= s_axis_tuser;
-  end
-
-  always_comb begin
-    if (started && s_held_q) begin
-      m_input_held :
-      assume (s_axis_tvalid && s_axis_tdata == s_data_q && s_axis_tlast == s_last_q &&
-              s_axis_tuser == s_user_q);
-    end
-  end
+  brd_formal_det_source u_source (
+      .clk          (clk),
+      .started      (started),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tuser (s_axis_tuser),
+      .s_held_q     (s_held_q)
+  );
 
 `ifdef BRD_FORMAL_DET_WINDOWS
   // Reference framing of the input stream. Windows are numbered across
@@ -286,8 +279,10 @@ module brd_formal_det_in
   // A slot is closed from the close of its window to the release by its
   // backward pass. The engine releases a slot only once it has closed, and
   // its passes read it only between its first write and the release: the
-  // backward pass only while it is closed.
+  // backward pass only while it is closed. A slot is taken from the open of
+  // its window to the release.
   logic [E-1:0][1:0] closed_q;
+  logic [E-1:0][1:0] taken_q;
   logic [E-1:0][1:0][1:0] released_q;
 
   for (genvar engine = 0; engine < E; engine++) begin : gen_engine
@@ -299,8 +294,14 @@ module brd_formal_det_in
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           closed_q[engine][slot] <= 1'b0;
+          taken_q[engine][slot] <= 1'b0;
           released_q[engine][slot] <= '0;
         end else begin
+          if (in_engine_open[engine] && in_engine_open_slot[engine] == 1'(slot)) begin
+            taken_q[engine][slot] <= 1'b1;
+          end else if (engine_in_release[engine][slot]) begin
+            taken_q[engine][slot] <= 1'b0;
+          end
           if (in_engine_close[engine] && in_engine_close_slot[engine] == 1'(slot)) begin
             closed_q[engine][slot] <= 1'b1;
           end else if (engine_in_release[engine][slot]) begin
@@ -317,10 +318,14 @@ module brd_formal_det_in
         assert (!in_engine_wr_en[engine] || !closed_q[engine][in_engine_wr_slot[engine]]);
         a_no_close_when_closed :
         assert (!in_engine_close[engine] || !closed_q[engine][in_engine_close_slot[engine]]);
+        a_open_released :
+        assert (!in_engine_open[engine] || !taken_q[engine][in_engine_open_slot[engine]]);
         c_write_beside_closed :
         cover (in_engine_wr_en[engine] && closed_q[engine][!in_engine_wr_slot[engine]]);
         c_write_after_release :
         cover (in_engine_wr_en[engine] && released_q[engine][in_engine_wr_slot[engine]] != '0);
+        c_open_after_release :
+        cover (in_engine_open[engine] && released_q[engine][in_engine_open_slot[engine]] != '0);
       end
     end
   end

@@ -13,7 +13,7 @@ check: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -f rtl/det/brd_det.f formal/det/brd_det_formal_cfg_pkg.sv formal/det/brd_formal_det_banks.sv --top brd_formal_det_banks
+read_slang -f rtl/det/brd_det.f formal/det/brd_det_formal_cfg_pkg.sv formal/det/brd_formal_det_apb.sv formal/det/brd_formal_det_banks.sv --top brd_formal_det_banks
 prep -top brd_formal_det_banks
 
 [files]

@@ -5,4 +5,5 @@ FORMAL_PROOFS += \
   det_slots:300 \
   det_windows:300 \
   det_engine:600 \
-  det_banks:300
+  det_banks:300 \
+  det_stream:600

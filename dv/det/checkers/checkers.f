@@ -9,3 +9,5 @@ dv/det/checkers/brd_det_out_checker.sv
 dv/det/checkers/brd_det_out_bind.sv
 dv/det/checkers/brd_det_regs_checker.sv
 dv/det/checkers/brd_det_regs_bind.sv
+dv/det/checkers/brd_det_top_checker.sv
+dv/det/checkers/brd_det_top_bind.sv
