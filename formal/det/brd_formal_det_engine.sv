@@ -201,7 +201,8 @@ module brd_formal_det_engine
         a_release_closed :
         assert (!engine_in_release[slot] ||
                 (closed_q[slot] && !pending_q[slot] && !engine_out_ready[slot]));
-        a_ready_after_release : assert (!(engine_out_ready[slot] && !ready_q[slot]) || pending_q[slot]);
+        a_ready_after_release :
+        assert (!(engine_out_ready[slot] && !ready_q[slot]) || pending_q[slot]);
         a_output_freed : assert (!done_q[slot] || !engine_out_ready[slot]);
         a_output_held :
         assert (!ready_q[slot] || done_q[slot] ||

@@ -4,14 +4,14 @@ module brd_formal_det_source
   import brd_det_pkg::*;
   import brd_det_formal_cfg_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 started,
-    input logic                                 s_axis_tvalid,
-    input logic                                 s_axis_tready,
-    input logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0] s_axis_tdata,
-    input logic                                 s_axis_tlast,
-    input logic [                    TAG_W-1:0] s_axis_tuser,
-    output logic                                s_held_q
+    input  logic                                 clk,
+    input  logic                                 started,
+    input  logic                                 s_axis_tvalid,
+    input  logic                                 s_axis_tready,
+    input  logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0] s_axis_tdata,
+    input  logic                                 s_axis_tlast,
+    input  logic [                    TAG_W-1:0] s_axis_tuser,
+    output logic                                 s_held_q
 );
 
   logic [SAMPLES_PER_BEAT*SAMPLE_W-1:0] s_data_q;

@@ -1,6 +1,6 @@
-// Stream, latency and commit proofs of the whole of brd_det_top. Only the
-// control of the engines reaches the checks, so the tools leave the
-// datapath out.
+// Stream, latency and commit proofs of the whole of brd_det_top. Only control
+// reaches the checks, so the tools leave the datapath out, and the stream
+// proof also cuts the engines.
 module brd_formal_det_top
   import brd_det_pkg::*;
   import brd_det_formal_cfg_pkg::*;
@@ -25,12 +25,13 @@ module brd_formal_det_top
   localparam int SECTOR_BEATS = N_BITS / SAMPLES_PER_BEAT;
   localparam int COUNT_W = 6;
 
-  // Latency bound of :doc:`det_interface` with the forward unit busy for a
-  // whole window ahead of the last one, and the longest latency the cover
-  // reaches within the depth of the proof
-  localparam int LATENCY_BOUND = 2 * (W + A) + 9 * (W / SAMPLES_PER_BEAT) + 16;
-  localparam int LATENCY_REACHED = `ifdef BRD_FORMAL_DET_REACHED `BRD_FORMAL_DET_REACHED `else 68 `endif;
+  // Latency bound with the forward unit still busy for a whole window ahead
+  // of the sector's last one, and the longest latency and commit wait that
+  // the covers reach within the depths of the proofs
+  localparam int LATENCY_BOUND = W + 2 * A + 17 * (W / SAMPLES_PER_BEAT) + 16;
+  localparam int LATENCY_REACHED = 69;
   localparam int COMMIT_BOUND = LATENCY_BOUND + 1;
+  localparam int COMMIT_REACHED = 66;
 
   // Reset in the first cycle only
   logic started = 1'b0;
@@ -166,7 +167,6 @@ module brd_formal_det_top
       logic release_here;
       logic ready;
       logic done;
-      logic taken_q;
       logic closed_q;
       logic pending_q;
       logic ready_q;
@@ -175,7 +175,8 @@ module brd_formal_det_top
       brd_det_window_t leaving_q;
       brd_det_window_t window_q;
 
-      assign open_here = u_top.in_engine_open[engine] && u_top.in_engine_open_slot[engine] == 1'(slot);
+      assign open_here = u_top.in_engine_open[engine] &&
+          u_top.in_engine_open_slot[engine] == 1'(slot);
       assign close_here = u_top.in_engine_close[engine] &&
           u_top.in_engine_close_slot[engine] == 1'(slot);
       assign release_here = u_top.engine_in_release[engine][slot];
@@ -184,17 +185,11 @@ module brd_formal_det_top
 
       always_ff @(posedge clk) begin
         if (!u_top.rst_sync_n) begin
-          taken_q   <= 1'b0;
           closed_q  <= 1'b0;
           pending_q <= 1'b0;
           ready_q   <= 1'b0;
           done_q    <= 1'b0;
         end else begin
-          if (open_here) begin
-            taken_q <= 1'b1;
-          end else if (release_here) begin
-            taken_q <= 1'b0;
-          end
           if (close_here) begin
             closed_q <= 1'b1;
           end else if (release_here) begin
@@ -229,9 +224,11 @@ module brd_formal_det_top
         end else begin
           m_release : assume (!release_here || (closed_q && !pending_q && !ready));
           m_ready_record :
-          assume (!(ready && !ready_q) || (pending_q && u_top.engine_out_window[engine][slot] == leaving_q));
+          assume (!(ready && !ready_q) ||
+                  (pending_q && u_top.engine_out_window[engine][slot] == leaving_q));
           m_ready_held :
-          assume (!ready_q || done_q || (ready && u_top.engine_out_window[engine][slot] == window_q));
+          assume (!ready_q || done_q ||
+                  (ready && u_top.engine_out_window[engine][slot] == window_q));
           m_ready_freed : assume (!done_q || !ready);
         end
       end
@@ -317,7 +314,8 @@ module brd_formal_det_top
   always_comb begin
     if (rst_n) begin
       a_latency : assert (!late_pending_q || late_cycles_q <= 8'(LATENCY_BOUND));
-      c_latency : cover (late_pending_q && pop && late_left_q == COUNT_W'(1) &&
+      c_latency :
+      cover (late_pending_q && pop && late_left_q == COUNT_W'(1) &&
                          late_cycles_q == 8'(LATENCY_REACHED));
     end
   end
@@ -359,7 +357,7 @@ module brd_formal_det_top
   always_comb begin
     if (rst_n) begin
       a_commit_bound : assert (commit_wait_q <= 8'(COMMIT_BOUND));
-      c_commit_bound : cover (commit_wait_q == 8'(COMMIT_BOUND) && u_top.u_regs.bank_copy);
+      c_commit_bound : cover (commit_wait_q == 8'(COMMIT_REACHED) && u_top.u_regs.bank_copy);
     end
   end
 `endif

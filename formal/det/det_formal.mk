@@ -6,4 +6,6 @@ FORMAL_PROOFS += \
   det_windows:300 \
   det_engine:600 \
   det_banks:300 \
-  det_stream:600
+  det_stream:600 \
+  det_latency:900 \
+  det_commit:900

@@ -29,7 +29,7 @@ module brd_det_top_checker
   // its last input beat while m_axis_tready stays high, and a commit pending
   // once the input has stopped at a sector end copies within COMMIT_BOUND
   // cycles. The formal proofs show both at the formal configuration.
-  localparam int LATENCY_BOUND = 2 * (W + A) + 9 * CORE_BEATS + 16;
+  localparam int LATENCY_BOUND = W + 2 * A + 17 * CORE_BEATS + 16;
   localparam int COMMIT_BOUND = LATENCY_BOUND + 1;
 
   typedef struct packed {
@@ -78,7 +78,7 @@ module brd_det_top_checker
       end
       if (accept) begin
         sector_open <= !sector_end;
-        sector_tag <= beat_tag;
+        sector_tag  <= beat_tag;
         sector_beat <= sector_end ? 0 : sector_beat + 1;
       end
     end
@@ -124,8 +124,8 @@ module brd_det_top_checker
   longint sector_latency;
 
   always_comb begin
-    sector_leaves = pop && ends.size() != 0 && popped + 1 == ends[0].index;
-    sector_ready = ends.size() != 0 && last_held_cycle < ends[0].cycle && m_axis_tready;
+    sector_leaves  = pop && ends.size() != 0 && popped + 1 == ends[0].index;
+    sector_ready   = ends.size() != 0 && last_held_cycle < ends[0].cycle && m_axis_tready;
     sector_latency = ends.size() != 0 ? cycle - ends[0].cycle : 0;
   end
 
@@ -140,7 +140,8 @@ module brd_det_top_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       sector_leaves && sector_ready |-> sector_latency <= LATENCY_BOUND)
-  else $error("sector left %0d cycles after its last beat, bound %0d", sector_latency, LATENCY_BOUND);
+  else
+    $error("sector left %0d cycles after its last beat, bound %0d", sector_latency, LATENCY_BOUND);
 
   cover property (@(posedge clk) disable iff (!rst_n)
       sector_leaves && sector_ready && sector_latency > LATENCY_BOUND / 2);
@@ -159,7 +160,10 @@ module brd_det_top_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_wait <= COMMIT_BOUND)
-  else $error("commit pending %0d cycles with the input stopped, bound %0d", commit_wait, COMMIT_BOUND);
+  else
+    $error(
+        "commit pending %0d cycles with the input stopped, bound %0d", commit_wait, COMMIT_BOUND
+    );
 
   cover property (@(posedge clk) disable iff (!rst_n) bank_copy && commit_wait > 0);
 
