@@ -31,6 +31,7 @@ module brd_det_top_checker
   // cycles. The formal proofs show both at the formal configuration.
   localparam int LATENCY_BOUND = W + 2 * A + 17 * CORE_BEATS + 16;
   localparam int COMMIT_BOUND = LATENCY_BOUND + 1;
+  localparam int LATENCY_HALF = LATENCY_BOUND / 2;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -111,10 +112,10 @@ module brd_det_top_checker
   else
     $error(
         "output beat with tuser %h tlast %b, expected tuser %h tlast %b",
-        m_axis_tuser,
-        m_axis_tlast,
-        head.tag,
-        head.tlast
+        $sampled(m_axis_tuser),
+        $sampled(m_axis_tlast),
+        $sampled(head.tag),
+        $sampled(head.tlast)
     );
 
   // Sector latency
@@ -139,12 +140,16 @@ module brd_det_top_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sector_leaves && sector_ready |-> sector_latency <= LATENCY_BOUND)
+      sector_leaves && sector_ready |-> sector_latency <= longint'(LATENCY_BOUND))
   else
-    $error("sector left %0d cycles after its last beat, bound %0d", sector_latency, LATENCY_BOUND);
+    $error(
+        "sector left %0d cycles after its last beat, bound %0d",
+        $sampled(sector_latency),
+        LATENCY_BOUND
+    );
 
   cover property (@(posedge clk) disable iff (!rst_n)
-      sector_leaves && sector_ready && sector_latency > LATENCY_BOUND / 2);
+      sector_leaves && sector_ready && sector_latency > longint'(LATENCY_HALF));
 
   // Commit bound once the input has stopped at a sector end
   int commit_wait;
@@ -162,7 +167,9 @@ module brd_det_top_checker
   assert property (@(posedge clk) disable iff (!rst_n) commit_wait <= COMMIT_BOUND)
   else
     $error(
-        "commit pending %0d cycles with the input stopped, bound %0d", commit_wait, COMMIT_BOUND
+        "commit pending %0d cycles with the input stopped, bound %0d",
+        $sampled(commit_wait),
+        COMMIT_BOUND
     );
 
   cover property (@(posedge clk) disable iff (!rst_n) bank_copy && commit_wait > 0);
