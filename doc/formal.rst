@@ -369,9 +369,9 @@ The rules proved here are also concurrent assertions in the bound checkers, so t
 Detector proofs
 ---------------
 
-The stream, slot and bank rules of brd_det_top are proved at a detector configuration small enough for the solvers: SAMPLE_W = 6, W = 16, A = 4, E = 2 and N_BITS = 24, set in ``formal/det/brd_det_formal_cfg_pkg.sv``. At this size PRE = POST = 8 samples, a window has one or two beats, a sample slot holds four rows, and a sector of full length has three beats in two windows, the second of them one beat long. Window g goes to engine g mod 2 and slot (g div 2) mod 2, so the engines and slots turn as at the default. The wrappers are in ``formal/det/`` and the proofs are listed in ``formal/det/det_formal.mk``.
+The stream, slot, bank and latency rules of brd_det_top are proved at a detector configuration small enough for the solvers: SAMPLE_W = 6, W = 16, A = 4, E = 2 and N_BITS = 24, set in ``formal/det/brd_det_formal_cfg_pkg.sv``. At this size PRE = POST = 8 samples, a window has one or two beats, a sample slot holds four rows, and a sector of full length has three beats in two windows, the second of them one beat long. Window g goes to engine g mod 2 and slot (g div 2) mod 2, so the engines and slots turn as at the default. The wrappers are in ``formal/det/`` and the proofs are listed in ``formal/det/det_formal.mk``.
 
-We first ran the proofs on the whole of brd_det_top with the datapath left out by the tools (only its control reaches the checks). That did not scale. The first output beat can leave 38 cycles after reset, 36 after the first input beat, and the last beat of a full-length sector about 60 cycles after reset, while bounded model checking took 212 s to reach 45 cycles and more than a minute for each cycle after that, and PDR did not close in five minutes. Each proof is therefore a wrapper around one unit, with its neighbours replaced by free inputs kept to their rules, as for the decoder.
+We first ran the proofs on the whole of brd_det_top with the datapath left out by the tools (only its control reaches the checks). That did not scale. The first output beat can leave 38 cycles after reset, 36 after the first input beat, and the last beat of a full-length sector about 60 cycles after reset, while bounded model checking took 212 s to reach 45 cycles and more than a minute for each cycle after that, and PDR did not close in five minutes. Six proofs are therefore wrappers around one unit, with its neighbours replaced by free inputs kept to their rules, as for the decoder. Three more run on the whole block (``formal/det/brd_formal_det_top.sv``) and get around the cost in two ways. det_stream cuts the engines and keeps their outputs to the rules that det_engine proves, so a window can cross the block in five cycles. det_latency and det_commit keep the real engines but hold the input never idle, as the latency is specified, which leaves the solver only the tlast of each beat and takes bounded model checking past 100 cycles in about a minute.
 
 ==============  ==============  ==========================================================  ======================  =========
 proof           unit            what is proved                                              method                  time
@@ -392,18 +392,29 @@ det_windows     brd_det_in      every beat is written into the rows of the windo
                                 sectors
 det_slots       brd_det_in      no sample slot is written, and no window closed into it,    PDR, unbounded          6 s
                                 between the close of its window and its release by the
-                                backward pass
+                                backward pass, and no window opens into a slot before
+                                the release of the window before
 det_engine      brd_det_engine  every window reaches its output slot with the tag and bank   bounded, 64 cycles      71 s
                                 of its open and the beats, last and tlast of its close,
-                                and no output slot is written while the merge has beats
-                                of it left to read
+                                no output slot is written while the merge has beats of
+                                it left to read, and slots are released and filled only
+                                by the rules of `Beats end to end`_
 det_banks       brd_det_regs    a bank's parameters never change while one of its windows   k-induction, 2 steps,   14 s
                                 is in flight, each bank's count equals its windows in       unbounded
                                 flight, and a pending commit copies in the first cycle
                                 the idle bank has no window in flight
+det_stream      brd_det_top,    every accepted beat leaves as one output beat, in order,    bounded, 14 cycles      21 s
+                engines cut     with its sector's tag and its own tlast, and no beat
+                                leaves an empty block
+det_latency     brd_det_top     with the input never idle and the output never held, the    bounded, 110 cycles     104 s
+                                last beat of a sector leaves within 74 cycles of its last
+                                input beat
+det_commit      brd_det_top     with the input never idle until it stops after a sector     bounded, 100 cycles     76 s
+                                end and the output never held, a pending commit copies
+                                within 75 cycles of the stop
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 79 s in all. Each deliberate test bug below fails its proof within 10 s, and the six took 36 s one after the other.
+The times of the first six are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 79 s in all, before det_slots and det_engine got the assertions of `Beats end to end`_. With them, det_engine took 82 to 111 s and det_slots 1 to 5 s. The times of the last three are single runs of ``make formal-<name>`` beside two or three other proofs.
 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -415,12 +426,12 @@ Slicer
 
 det_windows and det_slots share the wrapper ``formal/det/brd_formal_det_in.sv``. det_windows frames the input stream in the wrapper, as :doc:`det_interface` defines it, and numbers the windows across sectors. For every accepted beat it works out which rows of which windows the beat fills (the core of its own window, the post rows of the window before, the pre rows of the window after), which window opens and which windows close, with their records, and asserts that exactly those writes, opens and closes reach the engines in the next cycle, each in engine g mod E and slot (g div E) mod 2 of its window g. A window closes with the beat that ends its sector (its core beats, no post samples, last, and tlast as the beat had it) or with the last post row of the window after it (W/8 core beats and A post samples, or 8 per beat when the sector ends first). The input stream and the active bank are free, and the releases free under the rule below.
 
-det_slots drives brd_det_in with a free input stream, held until taken, and a free active bank. The engines are replaced by free releases, under one rule: a slot is released only after its window has closed. The wrapper marks a slot closed from the close it receives until its release, and asserts that the slicer neither writes nor closes a window into a closed slot. The backward pass reads a slot only while it is closed, and the forward pass of a closed window reads it too, so no pass of the engine sees a write of another window. Before the close, the slot holds only writes of its own window. det_windows shows that every write lands in a slot of the window it belongs to, and windows that share a slot are 2E apart. Window g closes with the post rows of window g + 1 at the latest, before the first pre row of window g + 2E, and that row then waits for the release by det_slots. This last step is argued from the two proofs.
+det_slots drives brd_det_in with a free input stream, held until taken, and a free active bank. The engines are replaced by free releases, under one rule: a slot is released only after its window has closed. The wrapper marks a slot closed from the close it receives until its release, and asserts that the slicer neither writes nor closes a window into a closed slot. The backward pass reads a slot only while it is closed, and the forward pass of a closed window reads it too, so no pass of the engine sees a write of another window. Before the close, the slot holds only writes of its own window. det_windows shows that every write lands in a slot of the window it belongs to, and windows that share a slot are 2E apart. Window g closes with the post rows of window g + 1 at the latest, before the first pre row of window g + 2E, and that row then waits for the release by det_slots. This last step is argued from the two proofs. det_slots also marks a slot taken from the open of a window until its release and asserts that no window opens into a taken slot, which is the slicer rule that det_engine assumes.
 
 Engine output slots
 ~~~~~~~~~~~~~~~~~~~
 
-det_engine drives one brd_det_engine (``formal/det/brd_formal_det_engine.sv``) with the slicer and the merge as free inputs. The slicer side keeps the rules that det_windows and det_slots prove: windows open in the engine's two slots in turn, each into a released slot, and close once with a legal record (1 to W/8 core beats, and A post samples unless the window is the last of its sector), and no write reaches a closed slot. The merge side reads the ready slots in turn, each window beat by beat from beat 0 whenever a free input allows, with the done on its last read. The sample data and the parameters are free. The wrapper keeps the record of each window from its open and close, moves it aside when the window's sample slot is released, and asserts that the slot becomes ready with exactly that record. It counts the beats of each ready slot that the merge has not read and asserts that the soft output writes no slot with beats left or still ready.
+det_engine drives one brd_det_engine (``formal/det/brd_formal_det_engine.sv``) with the slicer and the merge as free inputs. The slicer side keeps the rules that det_windows and det_slots prove: windows open in the engine's two slots in turn, each into a released slot, and close once with a legal record (1 to W/8 core beats, and A post samples unless the window is the last of its sector), and no write reaches a closed slot. The merge side reads the ready slots in turn, each window beat by beat from beat 0 whenever a free input allows, with the done on its last read. The sample data and the parameters are free. The wrapper keeps the record of each window from its open and close, moves it aside when the window's sample slot is released, and asserts that the slot becomes ready with exactly that record. It counts the beats of each ready slot that the merge has not read and asserts that the soft output writes no slot with beats left or still ready. For det_stream it also asserts the rules that the cut engines of that proof are kept to: a sample slot is released only while its window is closed and its output slot has no window waiting or ready, an output slot becomes ready only after a release, holds its record until the merge's done, and is not ready in the cycle after it.
 
 det_engine is bounded at 64 cycles. Its cover task reaches the second window in each output slot being written, slot 0 at step 55 and slot 1 at step 63, so the bound covers two windows through each slot of the engine with every wait of the merge up to then. That a longer run brings nothing new is argued, not proved. PDR did not close in ten minutes.
 
@@ -430,6 +441,36 @@ Parameter banks
 det_banks drives brd_det_regs with free APB accesses (kept to APB4), window opens, sector ends and window departures. The wrapper models the windows in flight by bank with the rules of :doc:`det_interface`: the first window of a sector opens on the active bank and its others on the same bank, the newest window of an open sector stays until the next one opens or the sector ends (it closes only then), and at most 4E + 4 windows are in flight. Windows may leave in any order. It watches one bit of the parameter sets, a free constant, so the proof holds for every bit, and asserts that the bit of a bank does not change across a cycle in which the bank had a window in flight or opening. It also asserts that the count of each bank in brd_det_regs equals the model's count, so neither count wraps while fewer than 256 windows are in flight, and that a pending commit copies in the first cycle in which the idle bank has no window in flight. The proof closes by k-induction with two lemmas: the open sector keeps a window on its bank, and the windows in flight fit the bound. The base case runs 12 cycles, so that the deliberate test bug below is caught.
 
 The limit of 4E + 4 windows in flight is argued. A window in flight holds its sample slot until its backward pass releases it, its output slot from the start of the backward pass until the merge has read it, and after that has beats in the four-entry merge queue. At the default that is 36 windows, far below the 256 that the 8-bit counts hold.
+
+Beats end to end
+~~~~~~~~~~~~~~~~
+
+That every input beat accepted by brd_det_top leaves as exactly one output beat, in order, with its sector's tag and its own tlast, is proved in two ways that support each other.
+
+det_stream runs on the whole block with the engines cut. The engines are read as black boxes and their outputs (releases, ready flags, window records and read data) are free, kept to the rules that det_engine proves of an engine (see `Engine output slots`_). The slicer, the merge, the registers and the wiring of brd_det_top are the RTL. A free input picks one accepted beat, and the wrapper notes its sector's tag (the tuser of the sector's first beat), its tlast and the number of beats inside the block ahead of it. The proof asserts that the output beat taken when that count reaches zero carries the noted tag and tlast, and that no beat leaves a block with no beat inside. Since any beat can be picked, beats leave in order, none is repeated, and a lost beat shifts every later one onto the wrong count. The input stream is free under the hold rule, ``m_axis_tready`` is free, and the registers take any APB4 access. The proof is bounded at 14 cycles, with BMC. A cut engine can return a window five cycles after its last beat, so the depth takes a sector of each form through the block after reset: the cover reaches a one-beat sector's beat leaving at step 8, the tlast beat of a two-beat sector at step 10 and the last beat of a three-beat sector closed at N_BITS without tlast at step 12. In a trial, step 15 alone took 110 s, and PDR had not closed after four minutes. The count ahead of the picked beat is spread over every slot of the block, which no short induction captures.
+
+Beyond 14 cycles the claim rests on the unit proofs, composed by assume-guarantee. Each rule that a unit proof assumes of a neighbour is asserted in the proof of that neighbour:
+
+===========================================================  ============================  ============================
+rule at the interface                                        assumed by                    asserted by
+===========================================================  ============================  ============================
+a sample slot is released only while its window is closed,   det_windows, det_slots,       det_engine
+and only once its output slot is free                        det_stream
+windows open in an engine's two slots in turn, each into a   det_engine                    det_windows (turn), det_slots
+released slot                                                                              (released slot)
+a window closes once with a legal record, and no write       det_engine                    det_windows, det_slots
+reaches a closed slot
+an output slot becomes ready with the record of its          det_merge, det_stream         det_engine
+window, holds it until the done and is free after it
+the merge reads the slots in turn from beat 0, with the      det_engine                    det_merge
+done on the last read
+the input beat is held until taken                           det_windows, det_slots,       the source
+                                                             det_stream
+===========================================================  ============================  ============================
+
+det_windows takes every beat into the window record of its number g, in engine g mod E and slot (g div E) mod 2, with its tag, beats, last and tlast. det_engine carries each record to the output slot of the same index. det_merge reads the slots in the order of g and gives each beat with the window's tag, and tlast on the last beat of a window that ended its sector on tlast. The chain is sound although the rules depend on each other. The slicer's outputs and the engines' outputs are flops, so their rules in a cycle depend only on earlier cycles, and the merge's reads depend on the engines' flops in the same cycle. Take the first cycle in which any rule fails. If a rule of a flop output fails, its unit saw only kept rules before, and if only a rule of the merge's reads fails, the merge saw kept rules up to that cycle, so in both cases one unit's proof has a counterexample. Every proof's assumptions can be met from any state by doing nothing (no release, no open, no read), so a trace that keeps them up to a cycle extends to one that keeps them for ever. det_engine is bounded at 64 cycles, so that link, and with it the chain, is proved for the first 64 cycles of an engine and argued after.
+
+That no beat stays in the block forever is a liveness property, which these safety proofs do not give. det_latency gives it with the input never idle and the output never held.
 
 Deliberate test bugs and covers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -443,11 +484,17 @@ det_merge       the merge reads one beat past the end of every window           
 det_handshake   the output queue drops its head whether or not it was taken     fails, ``a_output_held`` at step 5
 det_windows     a sector closed at N_BITS without tlast is recorded as ended    fails, ``a_close_record`` at step 4
                 on tlast
-det_slots       the slicer takes a sample slot without waiting for its release  fails, ``a_no_close_when_closed`` at step 7
-det_engine      the backward pass starts into an output slot that the merge     fails, ``a_output_record`` at step 35
+det_slots       the slicer takes a sample slot without waiting for its release  fails, ``a_no_close_when_closed`` at step 8
+det_engine      the backward pass starts into an output slot that the merge     fails, ``a_output_held`` at step 34
                 has not read
 det_banks       a commit copies into the idle bank while its windows are in     fails, ``a_bank_held`` at step 9
                 flight
+det_stream      a window after the first of its sector takes its tag from its   fails, ``a_watched_beat`` at step 12
+                own first beat
+det_latency     the forward pass of a window waits until the backward pass has  fails, ``a_latency`` at step 82
+                read all alpha of the window before
+det_commit      a window leaves its bank's count only if it ended its sector    fails, ``a_commit_bound`` at step 83
+                on tlast
 ==============  ==============================================================  ===============================================
 
 ==============  ==========================================================================================================
@@ -458,30 +505,44 @@ det_merge       a window of W/8 beats without tlast is read to its end (step 3),
 det_handshake   a held beat is taken (step 5), and a beat is held with the queue full (step 7)
 det_windows     a one-beat sector (step 2), an early tlast after two beats (step 3), a sector closed at N_BITS without tlast
                 (step 4) and a window closed by the one after it (step 4)
-det_slots       each engine writes one slot while its other slot is closed (steps 4 and 5), and writes a slot one or two
-                cycles after its release (steps 6 and 7)
+det_slots       each engine writes one slot while its other slot is closed (steps 4 and 5), and writes and opens a slot one
+                or two cycles after its release (steps 6 and 7)
 det_engine      each output slot is written for its second window after the merge has read its first (steps 55 and 63)
 det_banks       a commit waits while both banks have windows in flight (step 6), each bank is copied in the cycle after its
                 last window left (steps 6 and 9), and a window opens on the idle bank (step 4)
+det_stream      the picked beat leaves as a one-beat sector (step 8), as the tlast beat of a longer sector (step 10) and as
+                the last beat of a sector closed at N_BITS without tlast (step 12)
+det_latency     the last beat of a sector leaves 69 cycles after its last input beat (step 96)
+det_commit      a commit pending once the input has stopped copies 66 cycles later (step 75)
 ==============  ==========================================================================================================
 
 Latency and commit bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The latency from the last input beat of a sector to its last output beat, with ``m_axis_tready`` always high, is argued from the RTL and not proved. Let C be the core beats of the sector's last window, A' = A (or 0 when that window is the sector's first), and D the cycles from the acceptance of the last input beat to the start of that window's forward pass. The forward pass then reads A' + 8C samples, the backward pass starts the cycle after it ends (the last window has no post samples) and takes 8C - 3 cycles, the branch metric pipeline, the recursion and the soft output add 17 cycles until the output slot is ready, and the merge reads the C beats one a cycle and puts the last on ``m_axis`` two cycles after its read. That gives
+Let C be the core beats of the sector's last window, A' = A (or 0 when that window is the sector's first), and D the cycles from the acceptance of the last input beat to the start of that window's forward pass. The forward pass then reads A' + 8C samples, the backward pass starts the cycle after it ends (the last window has no post samples) and takes 8C - 3 cycles, the branch metric pipeline, the recursion and the soft output add 17 cycles until the output slot is ready, and the merge reads the C beats one a cycle and puts the last on ``m_axis`` two cycles after its read. That gives
 
     L = D + A' + 17C + 16
 
-when the merge and the output slot do not hold the backward pass. At the default a full last window has C = 24 and A' = 32, so L = D + 456. ``make det-perf`` measured 465 cycles over 200 back-to-back sectors, which puts D at 9 cycles, and the requirement of 600 cycles leaves D up to 144. At the formal configuration the formula gives 35 cycles for a one-beat sector after reset (D = 2), against 36 cycles for the first output beat reached in the whole-block runs above. D is the wait for the forward unit, which may still be busy with the window before in the same engine, and no bound on it is proved here.
+when the merge and the output slot do not hold the backward pass. D is the wait for the forward unit, which may still be busy with the window before in the same engine. The rows of that window are all written by then, so it needs at most W + A more reads. With D = W + A, A' = A and C = W/8 we take as the bound
 
-det_banks proves that a pending commit copies in the first cycle in which the idle bank has no window in flight. Once the input stops with no sector open, every window in flight leaves within L cycles of its sector's last input beat, so the commit completes within L + 1 cycles of the stop. That step is argued only.
+    L_max = W + 2A + 17 W/8 + 16
+
+which is 74 cycles at the formal configuration and 680 at the default.
+
+det_latency proves L_max at the formal configuration with the input never idle and ``m_axis_tready`` always high, the conditions under which :doc:`det_interface` specifies the latency. A free input picks the last beat of a sector as it is accepted, and the wrapper counts the beats inside the block up to it. The proof asserts that the count reaches zero, which is the sector's last output beat, at most L_max cycles after the pick. The registers are held idle in this proof, because they steer only the parameters and the bank bit, which reach no control. It is bounded at 110 cycles with BMC, so every sector whose last beat is accepted by step 36 is checked to its end. The longest latency found is 69 cycles, in the cover's trace: three one-beat sectors and then two full-length sectors back to back from reset, the second of which ends at step 27. A bound of 66 fails at step 93 on a similar run. In these runs the slicer waits for released slots from step 7 on, so the block is as full as it gets early. That sectors further from reset do no worse is argued, not proved: a sector's last window waits for at most one window in its engine's forward unit and one in its backward unit, whatever came before. PDR had not closed on this property after six minutes, and with a free input BMC needed more than a minute a step past 77 cycles.
+
+``make det-perf`` measured 465 cycles over 200 back-to-back sectors at the default, against 680 from L_max and the 600 cycles of :doc:`det_interface`. The formula takes the forward unit busy for a whole window, while the measurement puts D at 9 cycles, so the proved bound does not show the 600-cycle figure at the default. That figure rests on the measurement.
+
+det_commit shows that a pending commit copies within L_max + 1 = 75 cycles once the input stops. The input is never idle until a free input stops it, in a cycle in which no sector is open and no beat waits, and it stays idle from then on. ``m_axis_tready`` is always high and the registers take any APB4 access, so a commit can be written at any time. The wrapper counts the cycles in which a commit is pending and not copying, from the stop or from the write if that comes later, and asserts that the count stays within 75. The reason is that det_banks copies as soon as the idle bank has no window in flight, and every window has left within L_max of the last input beat. The proof is bounded at 100 cycles, so a stop up to step 25 is checked to the end of the wait. The bound needs the stop to follow a sector end. If the input stops inside a sector that took the idle bank, the sector's last window never closes and the commit waits for the next beat.
 
 What is argued only
 ~~~~~~~~~~~~~~~~~~~
 
-* That every input beat accepted by brd_det_top leaves as exactly one output beat, with its tuser and tlast, is proved in three pieces that meet at the unit boundaries: det_windows from the input stream to the window records, det_engine from the records to the output slots, and det_merge from the output slots to the output stream. The slicer's rules that det_engine assumes are those det_windows and det_slots prove, except that a window opens only into a released slot. That rule, the release of a slot only after its backward pass (assumed by det_windows and det_slots), and the merge reading the slots of an engine in turn from beat 0 with the done on the last read (assumed by det_engine) are asserted in simulation by the brd_det_engine and brd_det_out checkers, not proved. det_engine is bounded. No proof shows that a window is never held forever, so that no beat is lost is argued from the wait rules of :doc:`det_design`.
-* The input stream's hold rule binds the source. det_windows and det_slots assume it, and the brd_det_in checker asserts it of the testbench.
-* The latency and commit bounds, the limit of windows in flight and det_engine beyond 64 cycles, as argued above.
+* The beat order end to end after the first 64 cycles of an engine, where det_engine stops, and on the whole block after 14 cycles, where det_stream stops.
+* The latency and commit bounds beyond the depths of their proofs, with an input that idles before the stop, and with the output held. With the output held there is no bound, and the beats wait as det_handshake shows.
+* The formula L_max at other configurations. The brd_det_top checker asserts it in simulation.
+* The input stream's hold rule binds the source. det_windows, det_slots and det_stream assume it, and the brd_det_in checker asserts it of the testbench.
+* The limit of windows in flight, as argued above.
 * Everything is proved at the formal configuration only.
 
-The proved rules are also assertions of the bound checkers: the brd_det_out checker asserts the window order with tags and tlast and the output hold, the brd_det_engine checker that a sample slot is not written after its window closed or while its backward pass reads it, nor closed again before its release, and the brd_det_regs checker the bank counts, the copy only with no window in flight and the copy of a pending commit into a free idle bank.
+The proved rules are also assertions of the bound checkers: the brd_det_out checker asserts the window order with tags and tlast and the output hold, the brd_det_engine checker that a sample slot is not written after its window closed or while its backward pass reads it, nor closed again before its release, and the brd_det_regs checker the bank counts, the copy only with no window in flight and the copy of a pending commit into a free idle bank. The brd_det_top checker keeps the beats inside the block in a queue and asserts that every output beat is the oldest of them, with its sector's tag and its tlast, and that no beat leaves an empty block. It also asserts L_max for every sector during whose latency ``m_axis_tready`` stays high, and COMMIT_BOUND = L_max + 1 on the cycles a commit stays pending while no beat is accepted, no sector is open and the output is not held. Of the tests, only the perf test at the default never holds the output, so only it checks the latency bound, at 680 cycles.
