@@ -414,7 +414,7 @@ det_commit      brd_det_top     with the input never idle until it stops after a
                                 within 75 cycles of the stop
 ==============  ==============  ==========================================================  ======================  =========
 
-The times of the first six are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 79 s in all, before det_slots and det_engine got the assertions of `Beats end to end`_. With them, det_engine took 82 to 111 s and det_slots 1 to 5 s. The times of the last three are single runs of ``make formal-<name>`` beside two or three other proofs.
+The times of the first six are those of ``make formal-<name>`` with both tasks of the proof, the six run four at a time on the shared machine with other work running, which took 79 s in all, before det_slots and det_engine got the assertions of `Beats end to end`_. With them, det_engine took 82 to 111 s and det_slots 1 to 5 s. The times of the last three are single runs of ``make formal-<name>`` beside two or three other proofs. A whole ``make formal`` with FORMAL_JOBS=2 then passed all 72 runs in 36 minutes, at a load of about 30 on the shared machine. In it det_engine took 138 s, det_stream 14 s, det_latency 86 s and its cover 212 s, and det_commit 146 s.
 
 Merge order and handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
