@@ -79,6 +79,8 @@ module brd_formal_eq_loop
   logic [BEAT_W-1:0] issued_q;
   logic [BEAT_W-1:0] next_error_q;
 
+  // The loop states are compared by their encoding (LOOP_IDLE 0, LOOP_RUN 2),
+  // because the frontend does not reach an enum constant of u_nco by its name.
   assign loop_busy = u_nco.loop_state != 2'd0;
   assign own_error = ted_nco_valid && loop_busy && ted_nco_read == u_nco.loop_read;
 
