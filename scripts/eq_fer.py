@@ -100,6 +100,9 @@ def crossing(points):
         return None, round(points[-1]["snr"] + STEP_DB, 4)
     low = max(above, key=lambda entry: entry["snr"])
     high = [entry for entry in points if entry["snr"] > low["snr"]][0]
+    if high["failures"] == 0 and 1.0 / high["sectors"] >= TARGET_FER:
+        # Too few reads to see 1e-3, so only the two points that bracket it are known
+        return (low["snr"], high["snr"]), None
     if high["failures"] == 0:
         # A zero count gives no slope, so we use the rate of one failure, which places the
         # crossing no lower than the true one
@@ -125,6 +128,14 @@ def curve(runner, chain, pw50, grid, reads, extra):
     return sorted(points, key=lambda entry: entry["snr"]), None
 
 
+def describe(snr):
+    if snr is None:
+        return "not bracketed"
+    if isinstance(snr, tuple):
+        return f"{snr[0]:.2f} to {snr[1]:.2f} dB"
+    return f"{snr:.3f} dB"
+
+
 def table(results, pw50_key):
     header = ["chain", "SNR (dB)", "failures", "FER", "misses", "wrong bit", "slips",
               "FDTS/DF BER", "Viterbi BER", "detector BER", "iterations"]
@@ -142,12 +153,15 @@ def table(results, pw50_key):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reads", type=int, default=FULL_READS, help="reads a point")
-    parser.add_argument("--fixed-snr", type=float, nargs="+", default=[16.0, 16.2, 16.4])
-    parser.add_argument("--float-snr", type=float, nargs="+", default=[16.0, 16.2, 16.4])
-    parser.add_argument("--ideal-snr", type=float, nargs="+", default=[15.6, 15.8, 16.0])
-    parser.add_argument("--wide-snr", type=float, nargs="+", default=[17.5, 18.0, 18.5],
-                        help="starting grid at PW50 = 2.4, every chain")
+    parser.add_argument("--fixed-snr", type=float, nargs="+", default=[15.9, 16.0, 16.1],
+                        help="starting grid of the fixed chain, extended until 1e-3 is bracketed")
+    parser.add_argument("--float-snr", type=float, nargs="+", default=[15.9, 16.0, 16.1])
+    parser.add_argument("--ideal-snr", type=float, nargs="+", default=[15.6, 15.7, 15.8])
+    parser.add_argument("--wide-snr", type=float, nargs="+", default=[17.7, 17.8, 17.9],
+                        help="starting grid of the equalizers at PW50 = 2.4")
+    parser.add_argument("--wide-ideal-snr", type=float, nargs="+", default=[17.5, 17.6])
     parser.add_argument("--wide-chains", nargs="*", default=list(CHAINS))
+    parser.add_argument("--wide-reads", type=int, help="reads a point at PW50 = 2.4 (--reads)")
     parser.add_argument("--extra-points", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--threads", type=int, default=min(6, default_threads()))
@@ -160,28 +174,33 @@ def main():
         f"seed {args.seed}, registers {REGISTERS}")
     runner = Runner(args.build_dir, args.threads, args.seed, log)
     grids = {"fixed": args.fixed_snr, "float": args.float_snr, "ideal": args.ideal_snr}
-    results = {"reads": args.reads, "seed": args.seed, "registers": REGISTERS,
-               "pw50_2.0": {}, "pw50_2.4": {}}
-    for pw50, key, chains in ((2.0, "pw50_2.0", CHAINS), (2.4, "pw50_2.4", args.wide_chains)):
+    wide_reads = args.wide_reads or args.reads
+    results = {"reads": args.reads, "wide_reads": wide_reads, "seed": args.seed,
+               "registers": REGISTERS, "pw50_2.0": {}, "pw50_2.4": {}}
+    for pw50, key, chains, reads in ((2.0, "pw50_2.0", CHAINS, args.reads),
+                                     (2.4, "pw50_2.4", args.wide_chains, wide_reads)):
         for chain in chains:
-            grid = grids[chain] if pw50 == 2.0 else args.wide_snr
-            log(f"{chain} chain, PW50 {pw50}")
-            points, snr = curve(runner, chain, pw50, grid, args.reads, args.extra_points)
+            if pw50 == 2.0:
+                grid = grids[chain]
+            else:
+                grid = args.wide_ideal_snr if chain == "ideal" else args.wide_snr
+            log(f"{chain} chain, PW50 {pw50}, {reads} reads a point")
+            points, snr = curve(runner, chain, pw50, grid, reads, args.extra_points)
             results[key][chain] = {"points": points, "crossing": snr}
-            log(f"{chain}: FER 1e-3 at " + (f"{snr:.3f} dB" if snr is not None else "not bracketed"))
+            log(f"{chain}: FER 1e-3 at {describe(snr)}")
 
-    report = [f"{args.reads} reads a point, seed {args.seed}", ""]
+    report = [f"{args.reads} reads a point at PW50/T = 2.0 and {wide_reads} at 2.4, "
+              f"seed {args.seed}", ""]
     verdict = 0
     for key, title in (("pw50_2.0", "PW50/T = 2.0"), ("pw50_2.4", "PW50/T = 2.4")):
         chains = results[key]
         crossings = {chain: chains[chain]["crossing"] for chain in chains}
         report += [title, "", table(results, key), ""]
-        report.append(rst_table(["chain", "SNR at FER 1e-3 (dB)"],
-                                [[CHAIN_NAMES[chain], "not bracketed" if snr is None else f"{snr:.3f}"]
-                                 for chain, snr in crossings.items()]))
+        report.append(rst_table(["chain", "SNR at FER 1e-3"],
+                                [[CHAIN_NAMES[chain], describe(snr)] for chain, snr in crossings.items()]))
         report.append("")
-        if crossings.get("fixed") is None or crossings.get("float") is None:
-            report.append("gap fixed - float: not measured, a crossing is not bracketed")
+        if not all(isinstance(crossings.get(chain), float) for chain in ("fixed", "float")):
+            report.append("gap fixed - float: not measured, a crossing is not interpolated")
             verdict = 1 if key == "pw50_2.0" else verdict
             continue
         gap = crossings["fixed"] - crossings["float"]
@@ -197,15 +216,15 @@ def main():
             if misses:
                 verdict = 1
         report.append(line)
-        if crossings.get("ideal") is not None:
+        if isinstance(crossings.get("ideal"), float):
             report.append(f"loss to the ideal front end: fixed {crossings['fixed'] - crossings['ideal']:.3f} dB, "
                           f"float {crossings['float'] - crossings['ideal']:.3f} dB")
         report.append("")
     elapsed = time.monotonic() - start
     report.append(f"run time {elapsed:.0f} s on {args.threads} threads "
                   f"({runner.seconds:.0f} s in new driver runs)")
-    if args.reads < FULL_READS:
-        report.append(f"short run: {args.reads} reads a point, against {FULL_READS}")
+    if min(args.reads, wide_reads) < FULL_READS:
+        report.append(f"short run: {args.reads} and {wide_reads} reads a point, against {FULL_READS}")
         verdict = verdict or 1
     results["run_seconds"] = elapsed
     (out_dir / "results.json").write_text(json.dumps(results, indent=2) + "\n")
