@@ -849,3 +849,112 @@ id  fault                                            test                       
 ==  ===============================================  =============================  ==============================================================================
 
 The simulation rows took 31 s to 40 s each with their build, two at a time, and row 34 took 512 s. Row 34 is the RTL form of the change that had left the model's output alone, a limit above the distance at which the metric saturates, and it cannot change a metric.
+
+Equalizer coverage
+------------------
+
+``make coverage`` measures the equalizer in the same run and report as the decoder and the detector. Verilator builds ``brd_eq_top_tb`` at the shipped configuration and at a6_o6_t6_i4_n256, the smallest widths and taps, both with the bound checkers of ``dv/eq/checkers/checkers.f``. It also builds the three unit benches that build in Verilator, ``brd_eq_nco_tb`` (``dv/eq/unit/nco/tb.f``), ``brd_eq_core_tb`` (``dv/eq/unit/core/tb.f``) and ``brd_eq_back_tb`` (``dv/eq/unit/back/tb.f``). The runs are lines of ``dv/tests/eq_top.list`` and ``dv/tests/eq_units.list``, chosen by the ``+test=`` name of the line as for the detector:
+
+================  ==============================================================================
+build             runs
+================  ==============================================================================
+default           every line but ``perf`` (seeds 1 to 14)
+a6_o6_t6_i4_n256  every line (seeds 21 to 28)
+unit benches      every line of the three ``tb.f`` lists (nco seeds 1 to 4, core seeds 1, 2, 3
+                  and 12, back seeds 1 and 2)
+================  ==============================================================================
+
+``EQ_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``EQ_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. A run takes 1 s to 13 s, so the choice costs little, and the builds set the time. The other four small configurations, ``brd_eq_chain_tb`` and the unit benches at their other file lists are not run in Verilator, and no equalizer line runs in Verilator outside this target.
+
+Every equalizer run starts from zero, not from a random state, and ``+start_random`` is dropped from its line. From a random state the output of brd_rst_sync can start low with no falling edge, so the flops of the block take their reset only at the first clock edge. The port checker (``m_axis_tvalid`` low in reset) and the output checker (no credit in reset) then fail at that edge. In one trial at the shipped size, 7 of the 14 lines stopped there. A low reset holds these flops cleared in silicon, so this is a matter of the simulation alone, and the simulator's runs of ``make test`` keep the random start.
+
+Each equalizer module is a unit of its own in the report. brd_eq_top and brd_eq_core hold only instances and carry no points, and the package functions are counted under brd_eq_interp_pkg.
+
+Figures
+~~~~~~~
+
+The figures below are from ``make coverage COVERAGE_CFGS= COVERAGE_UNIT_LISTS= DET_COVERAGE_BENCHES= JOBS=2``, which runs the equalizer's part of the target alone, on commit c59ff55. All 32 runs passed. Each build's line gives its own runs, and the counts include brd_rst_sync.
+
+=================  ==============================  ==============================  ====
+build              before exclusions               after exclusions                runs
+=================  ==============================  ==============================  ====
+default            1,418 of 1,443 lines (98.3%)    1,418 of 1,439 lines (98.5%)    14
+                   536 of 552 branches (97.1%)     536 of 550 branches (97.5%)
+a6_o6_t6_i4_n256   1,408 of 1,437 lines (98.0%)    1,408 of 1,433 lines (98.3%)    8
+                   532 of 550 branches (96.7%)     532 of 548 branches (97.1%)
+nco bench          389 of 393 lines (99.0%)        389 of 389 lines (100%)         4
+                   148 of 150 branches (98.7%)     148 of 148 branches (100%)
+core bench         503 of 503 lines (100%)         503 of 503 lines (100%)         4
+                   173 of 173 branches (100%)      173 of 173 branches (100%)
+back bench         540 of 540 lines (100%)         540 of 540 lines (100%)         2
+                   227 of 227 branches (100%)      227 of 227 branches (100%)
+merged             1,439 of 1,443 lines (99.7%)    1,439 of 1,439 lines (100%)     32
+                   550 of 552 branches (99.6%)     550 of 550 branches (100%)
+=================  ==============================  ==============================  ====
+
+=================  ======================  ======================  =================  =================
+unit               lines before            branches before         lines after        branches after
+=================  ======================  ======================  =================  =================
+brd_eq_in          53 of 53                29 of 29                53 of 53           29 of 29
+brd_eq_nco         305 of 305              112 of 112              305 of 305         112 of 112
+brd_eq_window      8 of 8                  4 of 4                  8 of 8             4 of 4
+brd_eq_interp      29 of 33 (87.9%)        7 of 9 (77.8%)          29 of 29           7 of 7
+brd_eq_fir         60 of 60                22 of 22                60 of 60           22 of 22
+brd_eq_lms         141 of 141              65 of 65                141 of 141         65 of 65
+brd_eq_ted         294 of 294              82 of 82                294 of 294         82 of 82
+brd_eq_zps         103 of 103              35 of 35                103 of 103         35 of 35
+brd_eq_sync        121 of 121              45 of 45                121 of 121         45 of 45
+brd_eq_out         128 of 128              55 of 55                128 of 128         55 of 55
+brd_eq_out_fifo    28 of 28                19 of 19                28 of 28           19 of 19
+brd_eq_regs        160 of 160              73 of 73                160 of 160         73 of 73
+brd_eq_interp_pkg  2 of 2                  0 of 0                  2 of 2             0 of 0
+shared             7 of 7                  2 of 2                  7 of 7             2 of 2
+total              1,439 of 1,443 (99.7%)  550 of 552 (99.6%)      1,439 of 1,439     550 of 550
+=================  ======================  ======================  =================  =================
+
+The branch of brd_eq_zps for a frequency error of exactly half a turn (``delta == ANGLE_HALF``) is taken by the top-level runs at this commit but was missed in an earlier trial, so it rests on the seeds of the list. The clamp arm of the LMS accumulators in brd_eq_lms is taken by the core bench alone.
+
+``dv/coverage/eq_exclusions.txt`` holds two rules, 2 points on 4 lines and 2 branches: the saturating arms of brd_eq_interp. The largest sum of coefficient magnitudes over the phases of the 4-, 6- and 8-tap tables is 166, 196 and 214 in units of 2\ :sup:`-7`, so an interpolated sample reaches at most 1.67 times the ADC's full scale, and X_W holds twice. The rules must be checked again when the tables change.
+
+Run time
+~~~~~~~~
+
+In that run the five builds took 262 s, two at a time on two jobs each, at a load average of about 25 on the shared 8-core machine (162 s and 157 s for the two top-level builds, 52 s, 71 s and 47 s for the unit benches), and the 32 runs took 39 s on two jobs. Earlier at a load average near 38 the top-level builds took 375 s to 404 s each and the build phase 575 s. We estimate that the equalizer adds 4 to 6 minutes to ``make coverage``, and so to ``make ci``: half the sum of its build times, since its builds queue behind the others two at a time, and well under a minute of runs. This estimate was not measured by running ``make ci`` or the whole ``make coverage`` with and without the equalizer. No build is shared with ``make test``, which runs the equalizer's benches in the simulator only.
+
+Cover points
+~~~~~~~~~~~~
+
+The equalizer's test plan is covered by the cover statements of ``brd_eq_cover_checker``, bound into brd_eq_top, beside the statements of the unit checkers and the covergroups of ``brd_eq_tb_cover.svh``. The checker reads internal signals of the units by hierarchical name in its bind, so it counts only in the top-level builds. The counts are those of the 22 top-level runs above.
+
+====================================  ==============================================================  =======
+test plan                             cover statement                                                 count
+====================================  ==============================================================  =======
+ZPS mode                              ``c_mode_zps``, a beat of a ZPS window at the FIR output        5,724
+ACQ mode                              ``c_mode_acq``, at the decision stage of brd_eq_ted             11,920
+SYNC mode                             ``c_mode_sync``, the same                                       6,473
+DATA mode                             ``c_mode_data``, the same                                       51,749
+DRAIN mode                            ``c_mode_drain``, a beat after m_d, the same                    315
+mark found                            ``c_mark_found``, a sector done with its mark                   155
+sync miss by the SYNC beats           ``c_miss_by_sync_beats``, a miss of brd_eq_sync in a SYNC beat  8
+sync miss by an early end             ``c_miss_by_early_end``, a miss at the end token                26
+                                      ``c_miss_reported``, a sector done as a miss                    34
+short read                            ``c_short_read``                                                100
+length error                          ``c_length_error``, the pulse of brd_eq_in                      8
+a mark at each of the eight offsets   ``c_mark_offset_0`` to ``c_mark_offset_7``                      15 to 24
+an input hold at T < 1                ``c_input_hold_fast``, the input held while a beat issues       838
+                                      with a head period below one bit
+an output bubble at T > 1             ``c_output_bubble_slow``, an input beat taken while the head    4,451
+                                      beat still lacks its last tap, at a period above one bit
+the output queue at its credit limit  ``c_out_credit_limit``, every entry of brd_eq_out reserved      4,123
+COEF_LOAD landing                     ``c_coef_load``, the load of brd_eq_lms                         31
+each CORDIC quadrant                  ``c_cordic_first`` to ``c_cordic_fourth``, the signs of (I, Q)  86 to 99
+                                      as a window's rotation starts
+the loop integrator at its clamp      ``c_loop_clamp_high`` and ``c_loop_clamp_low``, F_MAX and       51 and
+                                      F_MIN taken by the integrator's own clamp decision              186
+an LMS accumulator at its clamp       ``c_lms_clamp_high`` and ``c_lms_clamp_low``, a single tap      0 and 0
+                                      clamped by an update
+====================================  ==============================================================  =======
+
+The two LMS clamp statements were never hit, and they are not waived. No top-level test drives an accumulator to its limit. The core bench does (its lines with seeds 1, 3 and 12 take the clamp arm of brd_eq_lms), but it instantiates brd_eq_core without this checker. A directed top-level test was tried on an earlier commit and dropped. Six reads at LMS_MU = 0 with every target at 127, and twelve reads with a wider pulse (PW50 = 3), left the single taps at an equilibrium inside the range, at most 395 in magnitude. The sign-error update settles where the FIR meets its targets as well as its range allows, so a tap reaches the clamp only when the best set lies outside the range. Moving the two statements into the brd_eq_core checker, which both benches bind, would let the core bench count them. This was not tried.
+
+In the same run 23 more points of other files were never hit, so the report fails: the brd_eq_in statement for a first beat waiting for a slot that is still in use, the brd_eq_nco statement for an issue held by the D_L limit of outstanding LMS updates, 15 bins of the cross of mark offset and carried decision state, the ``low``, ``slow`` and ``high`` bins of FREQ_INIT, and three bins of the register cross that no access can reach. Every unaligned or unmapped access is refused, and SYNC_PATTERN has no illegal value, so ``unaligned_x_taken``, ``unmapped_x_taken`` and ``sync_pattern_x_refused`` need ignore bins in the testbench. Some of the others may be reached by lines of the four configurations that are not run here.
