@@ -868,7 +868,7 @@ unit benches      every line of the three ``tb.f`` lists (nco seeds 1 to 4, core
 
 Every equalizer run starts from zero, not from a random state, and ``+start_random`` is dropped from its line. From a random state the output of brd_rst_sync can start low with no falling edge, so the flops of the block take their reset only at the first clock edge. The port checker (``m_axis_tvalid`` low in reset) and the output checker (no credit in reset) then fail at that edge. In one trial at the shipped size, 7 of the 14 lines stopped there. A low reset holds these flops cleared in silicon, so this is a matter of the simulation alone, and the simulator's runs of ``make test`` keep the random start.
 
-Each equalizer module is a unit of its own in the report. brd_eq_top and brd_eq_core hold only instances and carry no points. The only package point is ``interp_set`` of brd_eq_interp_pkg, which the interpolator calls in its coefficient lookup, and brd_eq_pkg has none.
+Each equalizer module is a unit of its own in the report. brd_eq_top and brd_eq_core hold only instances and carry no points. The only package point is ``interp_set`` of brd_eq_interp_pkg. It only sets the TABLE_SET localparam of brd_eq_interp, yet Verilator counts it at every coefficient lookup (3,010,608 times in the runs below), and brd_eq_pkg has none.
 
 Figures
 ~~~~~~~
