@@ -89,17 +89,12 @@ module brd_eq_fir
 
   // Stage 1: operands
   // The select of the coefficients in brd_eq_lms takes most of the cycle, so
-  // the multipliers start from flops. Each sample has its own copy of the
-  // coefficients to keep the fan-out of a bit to one sample's multipliers.
+  // the multipliers start from flops, the coefficients from coef_q[1].
   logic [WINDOW-1:0][X_W-1:0] window_s1;
-  logic [SAMPLES_PER_BEAT-1:0][N_TAPS-1:0][COEF_W-1:0] coef_s1;
 
   always_ff @(posedge clk) begin
     if (interp_fir_valid) begin
       window_s1 <= window;
-      for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
-        coef_s1[sample] <= lms_fir_coef;
-      end
     end
   end
 
@@ -110,7 +105,7 @@ module brd_eq_fir
     if (valid_q[1]) begin
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
         for (int tap = 0; tap < N_TAPS; tap++) begin
-          product_s2[sample][tap] <= PRODUCT_W'($signed(coef_s1[sample][tap]) *
+          product_s2[sample][tap] <= PRODUCT_W'($signed(coef_q[1][tap]) *
               $signed(window_s1[HISTORY+sample-tap]));
         end
       end
