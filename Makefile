@@ -50,6 +50,8 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?= in mem vnu cnu sched term out
 DET_MUTANT_TABLE ?= dv/mutants/det_mutants.tsv
 DET_MUTANT_UNITS ?= in bmu acs engine out regs
+EQ_MUTANT_TABLE ?= dv/mutants/eq_mutants.tsv
+EQ_MUTANT_UNITS ?= in nco interp fir lms ted zps sync out regs
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 900
@@ -110,7 +112,7 @@ help:
 	echo "make pnr             synthesis and layout of Z = 32, P = 8 at both corners"
 	echo "make pnr-report      figures of the last make pnr, checked again"
 	echo "make equiv-routed    equivalence of the routed netlist of make pnr with the RTL"
-	echo "make mutants         every row of the decoder's and the detector's mutant tables against its test"
+	echo "make mutants         every row of the decoder's, detector's and equalizer's mutant tables against its test"
 	echo "make wordlength      C2V error of W_m = 5, 6 and 7 against the float model"
 	echo "make fer             sector failure rate of the fixed and float models"
 	echo "make coverage        line, branch and cover-point coverage of the RTL"
@@ -242,6 +244,7 @@ mutants:
 	status=0; \
 	python3 scripts/mutants.py run --jobs $(JOBS) || status=1; \
 	python3 scripts/mutants.py run --design det --jobs $(JOBS) || status=1; \
+	python3 scripts/mutants.py run --design eq --jobs $(JOBS) || status=1; \
 	exit $$status
 
 # Studies of the fixed-point model against the float model, outside CI
@@ -366,6 +369,16 @@ if [ -f $(DET_MUTANT_TABLE) ]; then \
   done < $(DET_MUTANT_TABLE); \
 else \
   item 39-det-mutant-table "detector mutant table" "echo missing file $(DET_MUTANT_TABLE); exit 1" "" 10; \
+fi; \
+if [ -f $(EQ_MUTANT_TABLE) ]; then \
+  while IFS=$$'\t' read -r id unit rest; do \
+    case "$$id" in ''|id|\#*) continue;; esac; \
+    if [[ " $(EQ_MUTANT_UNITS) " != *" $$unit "* ]]; then continue; fi; \
+    item 42-eq-mutant-$$(printf '%03d' $$id) "equalizer mutant $$id ($$unit)" \
+      "python3 scripts/mutants.py run --design eq --ids $$id --jobs 1" "" $$(( $$run_limit + $$build_limit )); \
+  done < $(EQ_MUTANT_TABLE); \
+else \
+  item 39-eq-mutant-table "equalizer mutant table" "echo missing file $(EQ_MUTANT_TABLE); exit 1" "" 10; \
 fi
 endef
 

@@ -62,6 +62,7 @@ EQ_CONTROL_WORDS = re.compile(
     DET_CONTROL_WORDS.pattern + r"|found|miss|mark|credit|token|slot|window|mode|drain|load|queue|resolved|"
     r"gap|sync|zps|acq|room|flight")
 EQ_DEFAULT_TEST = ("brd_eq_top_tb", "dv/eq/cfg/default.f", "1", "+test=random +start_random")
+EQ_SDC = "syn/brd_eq_top.sdc"
 
 
 def unit_of(name):
@@ -294,16 +295,24 @@ def apply_det(row, target):
     return True
 
 
-def prove_det(row, name, target, timeout):
+def prove_det(row, name, target, timeout, design="det"):
     """Synthesize the mutated module alone and prove the netlist equal to the original RTL."""
     top = os.path.splitext(os.path.basename(row["file"]))[0]
-    package = os.path.join("rtl", "det", "brd_det_pkg.sv")
+    if design == "eq":
+        # Every file of the list, since a unit may hold units of its own
+        with open(os.path.join(ROOT, "rtl", "eq", "brd_eq.f")) as handle:
+            sources = [line.split("//")[0].strip() for line in handle]
+        sources = [source for source in sources if source and not source.endswith("brd_eq_top.sv")]
+        sdc = EQ_SDC
+    else:
+        sources = [os.path.join("rtl", "det", "brd_det_pkg.sv"), row["file"]]
+        sdc = DET_SDC
     for list_name, folder in (("mutant.f", os.path.join(target, "rtl")), ("reference.f", rtl_folder())):
         with open(os.path.join(target, list_name), "w") as handle:
-            for source in (package, row["file"]):
+            for source in sources:
                 handle.write(os.path.join(folder, os.path.relpath(source, "rtl")) + "\n")
     log = os.path.join(target, "run.log")
-    common = [f"TOP={top}", f"SYN_SDC={DET_SDC}", f"BUILD_DIR={target}/build", "JOBS=2"]
+    common = [f"TOP={top}", f"SYN_SDC={sdc}", f"BUILD_DIR={target}/build", "JOBS=2"]
     started = time.time()
     try:
         with open(log, "w") as handle:
@@ -367,7 +376,7 @@ def run_det(row, timeout, design="det"):
     if not apply_det(row, target):
         return f"FAIL {name}: the line is gone"
     if row["bench"] == "equivalence":
-        return prove_det(row, name, target, timeout)
+        return prove_det(row, name, target, timeout, design)
     if row["bench"] == "formal":
         return prove_det_formal(row, name, target, timeout)
     log = os.path.join(target, "run.log")
