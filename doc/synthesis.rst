@@ -488,3 +488,143 @@ What was run on the detector
 Ten synthesis runs were made. The first, on the RTL before the engine change, stopped on the sample-slot array, and every later run has the slots split. Of the nine that finished, four are in the table. Four more gave the same netlist as a run of the table: the first run and the run after the brd_det_bmu repairs were repeated with a longer list of endpoints, and the RTL as it ships was run once more with that list and once after its text was formatted. The last one was the first attempt at stage 3, which gave the -90.5 ps above. The run on the engine at W + A cycles a window was made on a copy of the engine files that is identical to the engine as committed. ``make det-lint`` and ``make det-elab`` passed on the RTL after the brd_det_bmu repairs and on the RTL as it ships. On both, the simulator ran the shipped-configuration lines and the smaller configurations (sample widths 6 and 7 among them) of the detector's top-level test list and every engine line of its unit list. All passed, except four engine lines on the RTL before the engine change, which failed on their throughput target (227.5 cycles a window against 224) with or without these repairs. On the RTL as it ships the chained bench into the decoder passed, and so did the first engine line in the Verilator build of the engine bench. The other Verilator lines were not run.
 
 For the layout, ``make det-synth-pnr`` ran once before the first layout and ``make det-pnr`` once. That attempt was clean, so no second attempt was made, and ``make det-pnr-report`` read its figures again after the area and the hold buffers were added to it. ``make det-gls`` ran on the synthesized netlist at E = 2 and then on the routed netlist, and ``make det-equiv-routed`` ran once, on the routed netlist. The first ``make det-equiv`` was stopped in its first job, when the machine ran short of memory beside the decoder's layout. The second passed its first job and was stopped in the second for the same reason. That job was then run again alone on the same netlist (``make -o det-synth det-equiv EQUIV_JOBS=words``), which gave the verdict in the table. On the RTL, the top-level testbench at E = 2 (``dv/det/cfg/s8_w192_e2.f``) passed ``random`` (seed 1) and ``framing`` (seed 2) in the simulator. That configuration is not in the test list. The shipped size (E = 8) has not been laid out or run as a netlist.
+
+Equalizer
+---------
+
+The equalizer (brd_eq_top) is synthesized at its shipped parameters (ADC_W = 7, OUT_W = 8, N_TAPS = 10, INTERP_TAPS = 6, N_BITS = 36,480) in the same way as the decoder and the detector: 480 MHz, the ASAP7 RVT cells at the slow corner, and registers that keep their source names and polarity. It has no macros. Every array of the block is smaller than 4,096 bits or is held in slices of flops, the output queue among them. ``make eq-synth`` writes the netlist and its log to ``build/eq/syn``, and ``make eq-synth-report`` prints the figures from them. The targets of this section are in ``dv/eq/signoff.mk``.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/brd_eq_top.sdc`` is the detector's file with the equalizer's name, so its ports get the budgets of the constraints table above: a 2,083 ps clock, 625 ps of maximum delay and 50 ps (inputs) or -20 ps (outputs) of minimum delay on every data port, a ``BUFx2_ASAP7_75t_R`` driving each timed input and 2 fF on each output. ``rst_n`` is left untimed in synthesis because it feeds only ``brd_rst_sync``. There are no false paths and no multicycle paths.
+
+The layout constraints (``syn/pnr/brd_eq_top.sdc``) read this file and time every port against the virtual clock ``clk_ports``, as the detector's layout does, with ``rst_n`` timed into the synchronizer. We kept the detector's port latency of 420 ps, because the equalizer's layout build has about as many registers as the detector's, and the sign-off hook reads it back.
+
+Results at the shipped size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The first column is the RTL before the timing repairs of the next section, the second the RTL with them.
+
+========================================  =============  ===========  =================
+figure                                    before repair  shipped RTL  make target
+========================================  =============  ===========  =================
+worst setup slack, before repair          -149.9 ps      -30.3 ps     ``make eq-synth``
+total negative slack, before repair       -9,785.2 ps    -43.5 ps     ``make eq-synth``
+worst setup slack, estimate after layout  +44 ps         +71 ps       ``make eq-synth``
+cells                                     198,042        209,125      ``make eq-synth``
+registers                                 41,617         45,112       ``make eq-synth``
+area                                      29,539 um2     31,308 um2   ``make eq-synth``
+CPU time                                  75 s           88 s         ``make eq-synth``
+peak memory                               1.1 GB         1.2 GB       ``make eq-synth``
+========================================  =============  ===========  =================
+
+The first column was measured on commit 15fe178 and the second on commit 7efded6, which holds the repairs and later changes of other units. The second column has 3,495 more registers, most of them in stage 3b of the timing detector and its split products. The FIR has fewer than before, because the register of its window (170 bits) and its products take the place of its products and the first level of its tree.
+
+Paths that missed 480 MHz
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At first the block did not synthesize, because the output queue held its 63 entries of 70 bits (4,410 bits) in one array, and synthesis builds no memory of more than 4,096 bits from flops. The queue is now held in slices. Before that change we measured the timing on a copy of the queue with two arrays of half the width, which gave -215.2 ps and a total of -15,962.0 ps. A longer list of endpoints from that run gave these groups:
+
+====================================================  =================================  ===========  =========
+endpoint                                              startpoint                         worst slack  endpoints
+====================================================  =================================  ===========  =========
+``u_core.u_fir.product_s1`` (FIR products)            ``u_interp.interp_fir_valid``      -215.2 ps    9
+``u_core.u_fir.product_s1``                           ``u_interp.interp_fir_beat``       -142.6 ps    73
+``u_core.u_ted.product_s5`` (error-term products)     ``u_core.u_ted.item_s4``           -153.8 ps    75
+``u_core.u_ted.later_difference_s4`` (second bit)     ``u_core.u_ted.partial_s3``        -133.5 ps    53
+``u_core.u_ted.partial_s3`` (third bit)               ``u_core.u_ted.hold_square_q``     -94.1 ps     112
+``u_core.u_ted.partial_s3``                           ``u_core.u_ted.square_s2``         -92.8 ps     39
+``u_nco.loop_step_high_l2`` (integrator step)         ``u_nco.loop_step_l1``             -68.1 ps     2
+``u_core.u_lms.acc_q`` (accumulators)                 ``u_core.u_lms.acc_q``             -19.0 ps     18
+====================================================  =================================  ===========  =========
+
+In the FIR the coefficient select of brd_eq_lms (the load of a read's first beat, by read slot) sat in front of 80 multipliers, and each coefficient bit fanned out to the multipliers of all eight samples. Stage 1 of brd_eq_fir now only registers the coefficients and the sample window, and stage 2 multiplies. The tree then adds its first two levels in stage 3, as sums of four, and one level in each stage after that, so the latency of the FIR is unchanged.
+
+In the timing detector, stage 3 compared two squares and added the lesser one, and stage 4 compared two such sums for each first bit and subtracted the lesser ones. A first attempt formed both sums beside the compare, but synthesis merged the two adders behind the select again and the stage got worse (-204.7 ps). Stage 2 now compares the magnitudes of the two errors beside the squares (the lesser square has the lesser magnitude), and stage 3 selects from that registered flag. Stage 4 is split in two: the new stage 3b picks the lesser metrics and stage 4 subtracts them. The beats wait one cycle less ahead of stage 1 (MARK_WAIT - 1 wait stages), so stage 4 and every output of the unit keep their cycle. The 90 products of stage 5 are formed in stage 4 as two halves of each sample, the low bits unsigned and the high bits signed, and stage 5 adds the halves. Row 0, the last sample of the beat before, comes from a register of the last sample to enter stage 4 and is cleared after its multiply at a read's first beat, so no select lies in front of it.
+
+In the NCO, L1 now clamps the integral step after its shift, and L2 only adds. The LMS accumulator path did not return after these changes and its RTL was left as it was.
+
+Each of these changes keeps the behaviour bit for bit and cycle for cycle, and the tests below were run on them. The RTL as it ships still misses 480 MHz before repair, by 30.3 ps at its worst:
+
+=========================================  =====================================  ==========  ==================
+endpoint                                   startpoint                             slack       make target
+=========================================  =====================================  ==========  ==================
+``u_regs.apb_pslverr``                     ``apb_paddr[6]``                       -30.3 ps    ``make eq-synth``
+``u_core.u_ted.carried_q[2]``              ``u_core.u_ted.item_s4[281]``          -13.1 ps    ``make eq-synth``
+``u_core.u_ted.low_product_s4[13]``        ``u_core.u_ted.entered_y_q[2]``        +19.5 ps    ``make eq-synth``
+``u_core.u_ted.low_product_s4[43]``        ``u_core.u_ted.entered_y_q[2]``        +19.6 ps    ``make eq-synth``
+``u_core.u_ted.low_product_s4[88]``        ``u_core.u_ted.entered_y_q[2]``        +19.6 ps    ``make eq-synth``
+=========================================  =====================================  ==========  ==================
+
+The worst path runs from the APB address port, which arrives at 30% of the period, through the address decode of brd_eq_regs to its registered PSLVERR. The second is the decision chain of stage 4 of the timing detector, from the read of the beat (bit 281 of ``item_s4``) through the select of that read's mark to the eight 4:1 selects and the carried bits. Neither path was in the first run, and the figures move by tens of picoseconds from one run to the next as synthesis trades time for area. On commit 15fe178 with the same repairs the worst endpoints were all in stage 2 of the FIR, at -30.8 ps (-120.2 ps in all), on paths through the recoding of one coefficient bit to the multipliers of all eight samples. A copy of the coefficients for each sample did not help there, because synthesis merged the copies into one register again, and the copies were taken out of the RTL after commit 7efded6. Synthesis estimates that a layout's repair leaves +71 ps on the RTL as it ships. The miss before repair stands.
+
+Layout at the smallest tested configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the shipped size the equalizer has about 209,000 cells, and even the smallest tested configuration (ADC_W = 6, OUT_W = 6, N_TAPS = 6, INTERP_TAPS = 4, N_BITS = 256) has about 162,000 (``make eq-synth-pnr``). It is laid out at that configuration, which is past the 40,000 cells that the flow takes whole. ``make eq-pnr`` reads the five parameters from the testbench package of that configuration (``dv/eq/cfg/brd_eq_tb_cfg_a6_o6_t6_i4_n256_pkg.sv``), synthesizes ``brd_eq_top`` with them and runs the stock flow in ``build/eq_pnr`` with ``syn/pnr/eq_config.mk``, ``syn/pnr/brd_eq_top.sdc`` and the post-route hook of ``make pnr``. ``make eq-synth-pnr`` runs the synthesis alone, and ``make eq-pnr-report`` reads the figures of the last layout again. The routed netlist is ``build/eq_pnr/results/asap7/brd_eq_top/base/6_final.v``.
+
+The block has no macros, so the core is sized for 50% utilization and the cells are placed at a density of 0.62. Both corners are used at every stage, and hold repair aims 20 ps past zero, as in the detector's layout.
+
+Synthesis of that configuration (``make eq-synth-pnr``) gave 162,507 cells, 35,806 registers and 24,442 um2, with -48.9 ps before repair (on the decision chain of stage 4 of the timing detector) and an estimate of +11 ps after a layout's repair. The layout below was made on commit 7efded6 and is clean:
+
+==========================================  ===========================================  ================
+figure                                      value                                        make target
+==========================================  ===========================================  ================
+signal nets, open                           189,572, none open                           ``make eq-pnr``
+router DRC violations, final check          0 and 0                                      ``make eq-pnr``
+antenna violations, nets and pins           0 and 0                                      ``make eq-pnr``
+ports without a min or max delay            0 of 223                                     ``make eq-pnr``
+worst setup slack, WC                       +359.6 ps (``u_regs.apb_pslverr``)           ``make eq-pnr``
+worst hold slack, WC                        +59.7 ps                                     ``make eq-pnr``
+worst recovery and removal slack, WC        +1,277.2 ps and +184.0 ps                    ``make eq-pnr``
+worst setup slack, BC                       +742.2 ps                                    ``make eq-pnr``
+worst hold slack, BC                        +25.0 ps (``u_core.u_ted.wait_item``)        ``make eq-pnr``
+worst recovery and removal slack, BC        +1,175.7 ps and +84.8 ps                     ``make eq-pnr``
+port clock latency read back                420 ps at both corners, in both searches     ``make eq-pnr``
+clock tree at WC, extracted                 360.8 to 391.0 ps, skew 30.1 ps              ``make eq-pnr``
+clock tree at BC, extracted                 196.0 to 220.0 ps, skew 24.0 ps              ``make eq-pnr``
+cell area and utilization                   25,589 um2, 52%                              ``make eq-pnr``
+hold buffers inserted                       1,070                                        ``make eq-pnr``
+run time of the layout stages               933 s                                        ``make eq-pnr``
+peak memory of a layout stage               2.5 GB (detailed routing)                    ``make eq-pnr``
+==========================================  ===========================================  ================
+
+The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 10 in the floorplan's repair, 958 after clock tree synthesis, 85 on the global routes and 17 in the repair after detailed routing. The layout step of ``make eq-pnr`` took 1,092 s of wall time with four threads, on a shared 8-core machine. The tree's insertion delay at WC came out 29 to 59 ps below the port latency of 420 ps, so the ports lose that much of their budget, as in the detector's layout.
+
+This was the second attempt. The first ran the same config and constraints on an earlier state of the RTL, with only the first FIR change and with changes of other units in progress, and was clean as well: +121.8 ps of setup and +60.2 ps of hold slack at WC, +25.4 ps of hold slack at BC, 23,739 um2 at 52%, 1,150 hold buffers and 1,271 s of layout stages in at most 2.3 GB. Its netlist predates the reset values that the testbench now expects, so its ``random`` run gave a sync miss for every read and failed, while its run from unknown values passed. The second attempt replaces it.
+
+Equivalence checks and netlist runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equalizer's netlists are checked in the two jobs of the decoder's, against the independent reading of the RTL and against the word-level view of synthesis. ``make eq-equiv`` synthesizes the shipped build as ``make eq-synth`` does and proves that netlist. ``make eq-equiv-routed`` proves the routed netlist of ``make eq-pnr`` against the RTL at the layout's parameters, in ``build/eq_pnr/syn``, so it must run after ``make eq-pnr`` on the same RTL.
+
+``make eq-gls`` runs the routed netlist with the ASAP7 cell models in four states, with zero cell delay and no timing checks, after writing the layout's parameters into the header of a copy of the netlist. It makes two runs:
+
+* ``random`` (seed 21) of the equalizer's top-level testbench at the layout's configuration, with every output beat, tlast and tuser compared bit for bit with the C model.
+* ``dv/eq/gls/brd_eq_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LMS and reads ID in the first cycles out of reset, and streams one read of 20 beats of random samples with the output always ready. The read ends before its sync window, so it gives one sector of one beat and a SYNC_MISS_COUNT of 1, which the bench reads back with LMS. In every cycle after the synchronizer releases it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready`` and ``apb_pslverr`` are known, and in reset that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. ``m_axis_tlast`` and ``m_axis_tuser`` come from the head of the output queue, which has no reset, so they are checked with ``m_axis_tvalid`` high, like the samples. The samples of ``m_axis_tdata`` must be unknown in the first cycle out of reset, or the run did not start from unknown values.
+
+The runs below were made on commit 7efded6, on a shared 8-core machine with at most four threads each. The memory is the checker's peak.
+
+=======================================  ===================================  ===============================  =============  ========================
+run                                      netlist                              result                           run time       make target
+=======================================  ===================================  ===============================  =============  ========================
+synthesis of the shipped build           shipped                              209,125 cells                    88 s of CPU    ``make eq-equiv``
+equivalence against the RTL reading      shipped, synthesized                 equivalent                       385 s, 5.1 GB  ``make eq-equiv``
+equivalence against the word-level view  shipped, synthesized                 equivalent                       399 s, 5.9 GB  ``make eq-equiv``
+equivalence against the RTL reading      smallest configuration, routed       equivalent                       89 s, 4.1 GB   ``make eq-equiv-routed``
+equivalence against the word-level view  smallest configuration, routed       equivalent                       432 s, 5.0 GB  ``make eq-equiv-routed``
+top-level test ``random``, seed 21       smallest configuration, routed       passed, 12 reads bit-exact       17 s           ``make eq-gls``
+control outputs from unknown values      smallest configuration, routed       passed, 75 cycles known          7 s            ``make eq-gls``
+=======================================  ===================================  ===============================  =============  ========================
+
+The ``random`` run gave 353 output beats for 3,423 input beats in 4,484 cycles. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
+
+What was run on the equalizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fifteen synthesis runs of the shipped build were made. Two stopped on the output queue, on the RTL as we found it and once more before the queue change was committed, and one was stopped by us. Six ran on a copy of the queue split in two: the first run gave the groups above (-215.2 ps), its repeat with a longer list of endpoints gave the same, and the repairs in turn gave -204.7, -108.0, -161.2 and -81.5 ps. Three ran on the shared tree with the committed queue and changes of other units in progress, at -87.4, -71.2 and -145.2 ps. The last three are in the tables: commit 15fe178 before and after the repairs, and commit 7efded6, which ``make eq-equiv`` synthesized. Two variants of the NCO change were tried and dropped on the way (both sums formed beside the clamp test in L2, and the clamp test alone moved to L1), and so was a version of the brd_eq_lms accumulator clamp that tested the top two bits of each difference, since the accumulator paths met the clock in the later runs without it. ``make eq-lint`` passed after each change of the RTL.
+
+The repairs were tested on a copy of commit 15fe178 with them and without them, so that changes of other units in progress could not mix in. With them, every line of the unit list for brd_eq_core passed (nine lines at five configurations). The six brd_eq_nco lines printed their own pass line and no error, but make counts them as failed because that bench did not yet print ``TEST PASSED``. Of the random lines of the top-level list, those at the shipped configuration (seed 1) and at seeds 51 and 61 passed. Seeds 21, 31 and 41 failed on an error of the output checkers in reset or on a protocol error, and they failed in the same cycle with the same counts on commit 15fe178 without the repairs, so those failures are not ours. On commit 7efded6 the random lines at seeds 1 and 21 passed. The core bench at seed 1 failed there on the reset coefficients, because the bench already expected the reset set that the LMS took only in the next commit. An earlier version of the NCO change computed the clamp with a conditional expression whose unsized zero made the shift unsigned, and the top-level test caught it with output mismatches in the first sector.
+
+For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. ``make eq-pnr`` ran to the end twice, for the two attempts above, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each attempt, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and the second attempt. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
