@@ -130,6 +130,16 @@ help:
 	echo "make det-perf        200 back-to-back detector sectors: cycles a sector and latency"
 	echo "make det-fer         sector failure rate of the detector chains through the decoder's model"
 	echo "make det-wordlength  detector word lengths against its float model"
+	echo "make eq-lint         Verilator and slang on the equalizer's shipped build"
+	echo "make eq-elab         synthesis read of the equalizer (latches, loops, drivers)"
+	echo "make eq-synth        synthesis of the equalizer at the slow corner (eq-synth-report for its figures)"
+	echo "make eq-equiv        equalizer synthesis, then equivalence of its netlist with the RTL"
+	echo "make eq-pnr          equalizer synthesis and layout of its smallest test configuration at both corners"
+	echo "make eq-equiv-routed equivalence of the routed netlist of make eq-pnr with the RTL"
+	echo "make eq-gls          routed netlist of make eq-pnr through a top-level test and from unknown values"
+	echo "make eq-perf         200 back-to-back equalizer reads at +0.2% and -0.2%: throughput and latency"
+	echo "make eq-fer          sector failure rate of the equalizers through the detector and decoder models"
+	echo "make eq-wordlength   equalizer word lengths and loop step response against its float model"
 
 # Fails on a missing file, naming every one
 define need_files
@@ -468,3 +478,5 @@ include dv/det/det.mk
 
 # Equalizer lint, elaboration, synthesis and tests
 include dv/eq/eq.mk
+include dv/eq/signoff.mk
+include dv/eq/study.mk
