@@ -65,7 +65,7 @@ ideal  15.80     1500   0         0.00e+00  0       0          0      5.490e-02 
 
 The waterfall is steep, as in :doc:`det_error_rate`. The FER of the fixed chain falls by a decade from 15.9 to 16.0 dB, and the ideal front end goes from 39 failures at 15.6 dB to none at 15.7 dB. Both equalizers fail on three reads at 16.0 dB. At 15.9 dB the float chain fails on 52 reads and the fixed chain on 30, which on the slope of the curves there is about 0.02 dB in favour of the fixed chain. So the gap is within a few hundredths of a dB of zero, far inside the 0.2 dB limit, and the quantization of the equalizer costs less than this run can resolve (see :doc:`eq_wordlength`).
 
-No read of any point missed its mark. Marks at the wrong bit are rarer than the failures but not absent. The fixed chain found the mark one bit off in one read at each of 15.9, 16.0 and 16.1 dB. Such a read hands the decoder every bit one place off and cannot decode, so it accounts for one of the three failures at 16.0 dB and for the only failure at 16.1 dB. The float chain found every mark at the right bit. None of the reads slipped. The lock is therefore not yet clean at the level of the 1e-3 target, and runs at the target's size are needed to tell whether the wrong-bit marks of the fixed mode are a floor.
+No read of any point missed its mark. Marks at the wrong bit are rarer than the failures but not absent. The fixed chain found the mark one bit off in one read at each of 15.9, 16.0 and 16.1 dB. Such a read hands the decoder every bit one place off and cannot decode, so it accounts for one of the three failures at 16.0 dB and for the only failure at 16.1 dB. The float chain found every mark at the right bit. None of the reads slipped. A longer run of the fixed chain alone at 16.1 dB, 5,000 reads of the same stream (the first 1,500 are the reads above), had no miss and two failures, and both of its reads found the mark at the wrong bit. So at 16.1 dB the marks at the wrong bit (about 4e-4) are all that is left of the sector failures, and the lock is not yet clean at the level of the 1e-3 target. Runs at the target's size are needed to tell whether they are a floor.
 
 FDTS/DF of depth 2 decides 5.5% to 5.9% of the bits wrongly near the crossing, more than twice the 2.5% to 2.6% of a 4-state Viterbi detector on the same samples, because its window of three samples sees only part of the target's distance. These are the decisions that drive the timing loop in DATA. The detector ahead of the decoder errs on 2.2% to 2.3% of the bits at the crossings, close to the 2.37% at which its own chain crosses on the detector's channel in :doc:`det_error_rate`.
 
@@ -92,6 +92,8 @@ What was run
 ------------
 
 The figures on this page come from ``make eq-fer`` with fewer reads, run on six threads of a shared and heavily loaded host. The points at 16.0 and 16.1 dB and those of the ideal front end were first run on their own (``nice python3 scripts/eq_fer.py --reads 1500 --fixed-snr 16.0 16.1 --float-snr 16.0 16.1 --ideal-snr 15.7 15.8 --wide-chains``, 2,040 s, the ideal chain adding 15.6 dB itself). A second run with the script's default grids (``--reads 1500 --wide-reads 500 --extra-points 3``) repeated them after a change elsewhere in the model had renewed the driver, gave the same counts, and added the points at 15.9 dB and the fixed chain at PW50/T = 2.4. At 500 reads a point a point without failures cannot show a rate below 1e-3, so that run kept adding points between 17.7 and 17.8 dB and was stopped. The script now reports the two points that bracket 1e-3 in that case. The float and ideal points at PW50/T = 2.4 were then run with the same driver and arguments directly (``brd_eq_study --task fer --pw50 2.40 --sectors 500`` with the registers above), because a third run of the script would have repeated every point on a renewed driver.
+
+The longer run at 16.1 dB was made with the driver directly (``brd_eq_study --task fer --chain fixed --pw50 2.00 --snr 16.1 --sectors 5000`` with the registers above, six threads).
 
 Not run:
 
