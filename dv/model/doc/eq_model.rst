@@ -48,7 +48,7 @@ Ideal front end and MMSE coefficients
 
 The ideal front end samples the same read-back with the same ADC at the bit centres t = k + 1/2, so its timing is known. Its FIR has N_TAPS taps in COEF units and its main tap on the sample of bit k - 1 for output k, which matches where the target puts its largest tap. ``brd_eq_mmse_train`` fits the taps by least squares to the target values TARGET0 a(k) + TARGET1 a(k-1) + TARGET2 a(k-2) over 2^16 random bits. ``brd_eq_mmse_coef`` rounds them to COEF_W bits for a COEF_LOAD. At 13.7 dB the set is (-7, -4, -100, 79, 332, 79, -100, -6, 3, -10), and the main tap above 256 shows how much the FIR must lift the high frequencies of this channel.
 
-Our reference SNR is 13.7 dB. There the ideal front end's output has 9.65 dB of SNR against the target energy, which is where the detector's and decoder's fixed-point chain crosses a sector failure rate of 1e-3 on the detector's own channel. The equalizer's output noise is coloured, so this is an estimate of the chain's operating point, not a measured crossing. The chain's crossing measured since by ``make eq-fer`` lies near 16.1 dB with the equalizer and 15.7 dB with the ideal front end (:doc:`../../../doc/eq_error_rate`), so 13.7 dB is well below the operating point.
+Our reference SNR is 13.7 dB. There the ideal front end's output has 9.65 dB of SNR against the target energy, which is where the detector's and decoder's fixed-point chain crosses a sector failure rate of 1e-3 on the detector's own channel. The equalizer's output noise is coloured, so this is an estimate of the chain's operating point, not a measured crossing. The chain's crossing measured since by ``make eq-fer`` lies near 16.1 dB with the equalizer and 15.7 dB with the ideal front end (``doc/eq_error_rate.rst``), so 13.7 dB is well below the operating point.
 
 DPI
 ---
