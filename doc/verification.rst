@@ -919,7 +919,7 @@ The branch of brd_eq_zps for a frequency error of exactly half a turn (``delta =
 Run time
 ~~~~~~~~
 
-In that run the five builds took 262 s, two at a time on two jobs each, at a load average of about 25 on the shared 8-core machine (162 s and 157 s for the two top-level builds, 52 s, 71 s and 47 s for the unit benches), and the 32 runs took 39 s on two jobs. Earlier at a load average near 38 the top-level builds took 375 s to 404 s each and the build phase 575 s. We estimate that the equalizer adds 4 to 6 minutes to ``make coverage``, and so to ``make ci``: half the sum of its build times, since its builds queue behind the others two at a time, and well under a minute of runs. This estimate was not measured by running ``make ci`` or the whole ``make coverage`` with and without the equalizer. No build is shared with ``make test``, which runs the equalizer's benches in the simulator only.
+In that run the five builds took 262 s, two at a time on two jobs each, at a load average of about 25 on the shared 8-core machine (162 s and 157 s for the two top-level builds, 52 s, 71 s and 47 s for the unit benches), and the 32 runs took 39 s on two jobs. Earlier at a load average near 38 the top-level builds took 375 s to 404 s each and the build phase 575 s. We estimate that the equalizer adds 4 to 6 minutes to ``make coverage``, and so to ``make ci``: half the sum of its build times, since its builds queue behind the others two at a time, and well under a minute of runs. In a whole ``make coverage JOBS=3`` on commit 2d66e0e, at a load average of 40 to 46, the equalizer's builds took 238 s and 210 s (top level) and 86 s, 122 s and 103 s (unit benches) of a build phase of 1,906 s for all thirteen builds. That run was stopped early in its run phase and gave no report. The estimate was not measured by running ``make ci`` or the whole ``make coverage`` with and without the equalizer. No build is shared with ``make test``, which runs the equalizer's benches in the simulator only.
 
 Cover points
 ~~~~~~~~~~~~
