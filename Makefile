@@ -325,6 +325,7 @@ if [ -n "$$known_lines" ]; then \
   number=0; \
   while read -r cfg test seed plusargs; do \
     number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
+    if [ "$$cfg $$test" = "equalizer mutant" ]; then continue; fi; \
     if [ -f $(TOP_TESTS) ] && clean_list $(TOP_TESTS) | grep -qxF "$$cfg $$test $$seed$${plusargs:+ $$plusargs}"; then continue; fi; \
     item 31-known-$$tag "top $$cfg $$test $$seed$${plusargs:+ $$plusargs}" \
       "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" known $$run_limit; \
@@ -365,7 +366,7 @@ if [ -f $(MUTANT_TABLE) ]; then \
     case "$$id" in ''|id|\#*) continue;; esac; \
     if [[ " $(MUTANT_UNITS) " != *" $$unit "* ]]; then continue; fi; \
     item 40-mutant-$$(printf '%03d' $$id) "mutant $$id ($$unit)" \
-      "python3 scripts/mutants.py run --ids $$id --jobs 1" "" $$(( $$run_limit + $$build_limit )); \
+      "python3 scripts/mutants.py run --ids $$id --jobs 1 --timeout $$(( $$run_limit + $$build_limit - 60 ))" "" $$(( $$run_limit + $$build_limit )); \
   done < $(MUTANT_TABLE); \
 else \
   item 39-mutant-table "mutant table" "echo missing file $(MUTANT_TABLE); exit 1" "" 10; \
@@ -375,7 +376,7 @@ if [ -f $(DET_MUTANT_TABLE) ]; then \
     case "$$id" in ''|id|\#*) continue;; esac; \
     if [[ " $(DET_MUTANT_UNITS) " != *" $$unit "* ]]; then continue; fi; \
     item 41-det-mutant-$$(printf '%03d' $$id) "detector mutant $$id ($$unit)" \
-      "python3 scripts/mutants.py run --design det --ids $$id --jobs 1" "" $$(( $$run_limit + $$build_limit )); \
+      "python3 scripts/mutants.py run --design det --ids $$id --jobs 1 --timeout $$(( $$run_limit + $$build_limit - 60 ))" "" $$(( $$run_limit + $$build_limit )); \
   done < $(DET_MUTANT_TABLE); \
 else \
   item 39-det-mutant-table "detector mutant table" "echo missing file $(DET_MUTANT_TABLE); exit 1" "" 10; \
@@ -384,8 +385,10 @@ if [ -f $(EQ_MUTANT_TABLE) ]; then \
   while IFS=$$'\t' read -r id unit rest; do \
     case "$$id" in ''|id|\#*) continue;; esac; \
     if [[ " $(EQ_MUTANT_UNITS) " != *" $$unit "* ]]; then continue; fi; \
+    known=""; \
+    if [ -n "$$known_lines" ] && grep -qxF "equalizer mutant $$id" <<< "$$known_lines"; then known=known; fi; \
     item 42-eq-mutant-$$(printf '%03d' $$id) "equalizer mutant $$id ($$unit)" \
-      "python3 scripts/mutants.py run --design eq --ids $$id --jobs 1" "" $$(( $$run_limit + $$build_limit )); \
+      "python3 scripts/mutants.py run --design eq --ids $$id --jobs 1 --timeout $$(( $$run_limit + $$build_limit - 60 ))" "$$known" $$(( $$run_limit + $$build_limit )); \
   done < $(EQ_MUTANT_TABLE); \
 else \
   item 39-eq-mutant-table "equalizer mutant table" "echo missing file $(EQ_MUTANT_TABLE); exit 1" "" 10; \

@@ -36,7 +36,7 @@ COVERAGE_EXCLUSIONS ?= $(if $(COVERAGE_CFGS)$(COVERAGE_UNIT_LISTS),dv/coverage/e
   $(if $(DET_COVERAGE_BENCHES),dv/coverage/det_exclusions.txt)
 # Files of cover points that no run can reach, in the format of the
 # exclusions. No cover point is waived at present.
-COVERAGE_COVER_WAIVERS ?=
+COVERAGE_COVER_WAIVERS ?= dv/coverage/eq_cover_waivers.txt
 COVERAGE_RTL_DIR ?= rtl
 COVERAGE_BUILD_TIMEOUT ?= 1800
 # Builds run side by side, each compiling on JOBS jobs

@@ -130,7 +130,9 @@ class Exclusion:
     def matches(self, point, source):
         if not fnmatch.fnmatch(point.file, self.files):
             return False
-        if self.arm and point.comment != self.arm:
+        # The arm of a covergroup point is its bin's name
+        arm = point.name if point.kind == "covergroup" else point.comment
+        if self.arm and arm != self.arm:
             return False
         if self.regex:
             return bool(self.regex.search(source.get(point.file, {}).get(point.line, "")))

@@ -30,6 +30,7 @@ bind brd_eq_core brd_eq_core_checker #(
     .lms_store        (u_lms.store),
     .lms_take_stored  (u_lms.take_stored),
     .lms_apply        (u_lms.apply),
+    .lms_single_next  (u_lms.single_next),
     .lms_dropping     (u_lms.dropping_q),
     .lms_pair_fits    (u_lms.pair_fits),
     .lms_stored       (u_lms.stored_q),

@@ -36,6 +36,7 @@ module brd_eq_core_checker
     input logic                                    lms_store,
     input logic                                    lms_take_stored,
     input logic                                    lms_apply,
+    input logic         [ N_TAPS-4:0][  ACC_W:0]   lms_single_next,
     input logic                                    lms_dropping,
     input logic                                    lms_pair_fits,
     input logic         [  $clog2(QUEUE_DEPTH):0]  lms_stored,
@@ -267,5 +268,24 @@ module brd_eq_core_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       sync_units_valid && sync_units_mark.found && sync_units_mark.offset == 3'd0);
   cover property (@(posedge clk) disable iff (!rst_n) hold_release && hold_next_end);
+
+  // A single tap at either end of its accumulator, which the top-level runs
+  // do not reach and the core bench does
+  logic lms_clamp_high;
+  logic lms_clamp_low;
+
+  always_comb begin
+    lms_clamp_high = 1'b0;
+    lms_clamp_low  = 1'b0;
+    for (int index = 0; index < N_TAPS - 3; index++) begin
+      if (lms_single_next[index][ACC_W] != lms_single_next[index][ACC_W-1]) begin
+        lms_clamp_high |= !lms_single_next[index][ACC_W];
+        lms_clamp_low  |= lms_single_next[index][ACC_W];
+      end
+    end
+  end
+
+  c_lms_clamp_high: cover property (@(posedge clk) disable iff (!rst_n) lms_apply && lms_clamp_high);
+  c_lms_clamp_low: cover property (@(posedge clk) disable iff (!rst_n) lms_apply && lms_clamp_low);
 
 endmodule

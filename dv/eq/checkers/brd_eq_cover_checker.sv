@@ -42,9 +42,7 @@ module brd_eq_cover_checker
     input logic                                     cordic_i_negative,
     input logic                                     cordic_q_negative,
     // LMS
-    input logic                                     lms_load,
-    input logic                                     lms_apply,
-    input logic  [N_TAPS-4:0][ACC_W:0]              lms_single_next
+    input logic                                     lms_load
 );
 
   localparam int FREQ_SUM_W = FREQ_W + 4;
@@ -61,20 +59,6 @@ module brd_eq_cover_checker
   assign loop_clamp_high = loop_step && freq_from_min >= 0 && freq_above_max >= 0;
 
   // LMS clamp of a single tap
-  logic lms_clamp_high;
-  logic lms_clamp_low;
-
-  always_comb begin
-    lms_clamp_high = 1'b0;
-    lms_clamp_low  = 1'b0;
-    for (int index = 0; index < N_TAPS - 3; index++) begin
-      if (lms_single_next[index][ACC_W] != lms_single_next[index][ACC_W-1]) begin
-        lms_clamp_high |= !lms_single_next[index][ACC_W];
-        lms_clamp_low  |= lms_single_next[index][ACC_W];
-      end
-    end
-  end
-
   // Modes
   c_mode_zps: cover property (@(posedge clk) disable iff (!rst_n) mode_zps);
   c_mode_acq: cover property (@(posedge clk) disable iff (!rst_n) mode_valid && mode_acq);
@@ -131,8 +115,6 @@ module brd_eq_cover_checker
       cordic_launch && !cordic_i_negative && cordic_q_negative);
 
   // Clamps
-  c_lms_clamp_high: cover property (@(posedge clk) disable iff (!rst_n) lms_apply && lms_clamp_high);
-  c_lms_clamp_low: cover property (@(posedge clk) disable iff (!rst_n) lms_apply && lms_clamp_low);
   c_loop_clamp_high: cover property (@(posedge clk) disable iff (!rst_n) loop_clamp_high);
   c_loop_clamp_low: cover property (@(posedge clk) disable iff (!rst_n) loop_clamp_low);
 
@@ -173,7 +155,5 @@ bind brd_eq_top brd_eq_cover_checker #(
     .cordic_launch         (u_zps.launch_s3),
     .cordic_i_negative     ($signed(u_zps.sum_i_s3) < 0),
     .cordic_q_negative     ($signed(u_zps.sum_q_s3) < 0),
-    .lms_load              (u_core.u_lms.load),
-    .lms_apply             (u_core.u_lms.apply),
-    .lms_single_next       (u_core.u_lms.single_next)
+    .lms_load              (u_core.u_lms.load)
 );
