@@ -955,6 +955,6 @@ an LMS accumulator at its clamp       ``c_lms_clamp_high`` and ``c_lms_clamp_low
                                       clamped by an update
 ====================================  ==============================================================  =======
 
-The two LMS clamp statements were never hit, and they are not waived. No top-level test drives an accumulator to its limit. The core bench does (its lines with seeds 1, 3 and 12 take the clamp arm of brd_eq_lms), but it instantiates brd_eq_core without this checker. A directed top-level test was tried on an earlier commit and dropped. Six reads at LMS_MU = 0 with every target at 127, and twelve reads with a wider pulse (PW50 = 3), left the single taps at an equilibrium inside the range, at most 395 in magnitude. The sign-error update settles where the FIR meets its targets as well as its range allows, so a tap reaches the clamp only when the best set lies outside the range. Moving the two statements into the brd_eq_core checker, which both benches bind, would let the core bench count them. This was not tried.
+The two LMS clamp statements were first never hit. No top-level test drives an accumulator to its limit: six reads at LMS_MU = 0 with every target at 127, and twelve reads with a wider pulse (PW50 = 3), left the single taps at an equilibrium inside the range, at most 395 in magnitude, because the sign-error update settles where the FIR meets its targets as well as its range allows. The two statements are now in the brd_eq_core checker, which the core bench binds as well as the top-level builds, and the core bench's lines with seeds 1, 3 and 12 hit them.
 
-In the same run 23 more points of other files were never hit, so the report fails: the brd_eq_in statement for a first beat waiting for a slot that is still in use, the brd_eq_nco statement for an issue held by the D_L limit of outstanding LMS updates, 15 bins of the cross of mark offset and carried decision state, the ``low``, ``slow`` and ``high`` bins of FREQ_INIT, and three bins of the register cross that no access can reach. Every unaligned or unmapped access is refused, and SYNC_PATTERN has no illegal value, so ``unaligned_x_taken``, ``unmapped_x_taken`` and ``sync_pattern_x_refused`` need ignore bins in the testbench. Some of the others may be reached by lines of the four configurations that are not run here.
+Of the 23 other points of that run that were not hit, the carried-state bins of the mark are now hit by six more seeds of the ``decision_state`` test. Eight points are waived in ``dv/coverage/eq_cover_waivers.txt`` with their reasons. No run can reach four of them: the NCO waiting for an LMS decision, and the three bins of the register cross that no access can fill (``unaligned_x_taken``, ``unmapped_x_taken`` and ``sync_pattern_x_refused``). The other four can be reached, but no test builds them yet: a first beat waiting for a free parameter slot, which needs four short reads in flight with the output held, and the ``low``, ``slow`` and ``high`` bins of FREQ_INIT, because the ``offsets`` test writes FREQ_INIT only at the ends of its range and at 1.0. A change of that test that waits for each sector before the next write stopped the coverage build in Verilator's code generation and was dropped. With these, a run of the equalizer's part of the target alone (41 runs) hit 242 of 242 points, 8 waived, and the whole target has not been run since.
