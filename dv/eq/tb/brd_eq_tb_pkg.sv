@@ -352,6 +352,33 @@ package brd_eq_tb_pkg;
       return int'((point >>> P_FRAC) + CFG_INTERP_TAPS / 2) / 8;
     endfunction
 
+    // Input beat that completes the interpolated beat m (its last sample
+    // floor(p(m, 7)) + INTERP_TAPS / 2), -1 when m was not formed
+    function int beat_input_beat(input int m);
+      longint position;
+      int period;
+      int timing_error;
+      int mode;
+      int last_sample;
+      if (brd_eq_dpi_trace(slot, m, position, period, timing_error, mode, last_sample) < 0)
+        return -1;
+      return last_sample / 8;
+    endfunction
+
+    // Interpolated beat that holds the last data sample of output beat b
+    function int last_data_beat(input int b);
+      return (k_end() + 1 + (8 * b + 7 < data_samples() ? 8 * b + 7 : data_samples() - 1)) / 8;
+    endfunction
+
+    // Input beat after which the block can tell that output beat b is not
+    // the last: its last sample ends an interpolated beat, so the next data
+    // sample needs the next one. -1 when the beat is the last or the next
+    // sample shares its interpolated beat.
+    function int tlast_input_beat(input int b);
+      if (!found() || b >= out_beats - 1 || (k_end() + 8 * b + 8) % 8 != 7) return -1;
+      return beat_input_beat(last_data_beat(b) + 1);
+    endfunction
+
     function void release_data();
       expected.delete();
       expected_last.delete();

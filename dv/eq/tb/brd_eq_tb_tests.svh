@@ -16,6 +16,7 @@ localparam int PERF_READS_SHORT = 4;
 localparam int ALIGN_TRIES = 4;
 localparam int LATENCY_MAX = 64;
 localparam real PERF_SHARE_MIN = 0.99;
+localparam int IDLE_GAP = 400;
 
 function automatic channel_t cut_channel(input int beats);
   channel_t channel;
@@ -709,6 +710,108 @@ task automatic test_perf();
   finish_test();
 endtask
 
+// Holds the input of a read before its beat 'beat' for 'gap' cycles. It
+// returns at once when the driver has already passed that beat.
+task automatic idle_before(input brd_eq_tb_read read, input int beat, input int gap);
+  if (beat <= 0 || beat >= read.beats) return;
+  if (read.last_in_cycle >= 0 || (source_current == read.index && source_beat > beat)) begin
+    $display("%s: beat %0d already sent, no idle there", read.describe(), beat);
+    return;
+  end
+  read.released = 1'b0;
+  read.hold_beat = beat;
+  watchdog_limit += gap;
+  while (!(source_current == read.index && source_beat == beat)) @(posedge clk);
+  repeat (gap) @(posedge clk);
+  release_hold(read);
+  $display("cycle %0d: %s resumes at beat %0d after %0d idle cycles", cycle, read.describe(), beat,
+           gap);
+endtask
+
+// Input beats of a sector up to the one that output beat b needs, or 0
+// when the beat carries no data
+function automatic int needed_beats(input brd_eq_tb_sector sector, input int b);
+  int beat;
+  beat = sector.last_input_beat(b);
+  if (beat == -2) test_fail($sformatf("no trace of %s beat %0d", sector.describe(), b));
+  return beat < 0 ? 0 : beat + 1;
+endfunction
+
+// Sends a read and idles its input right after the input beat that holds
+// the last sample of each listed output beat (counted from the end for a
+// negative index), after the one that completes its interpolated beat, and
+// after the one that tells it is not the last
+task automatic send_with_idles(input string kind_name, input channel_t channel,
+                               input int out_beats[$], input int gap);
+  brd_eq_tb_read read;
+  brd_eq_tb_sector sector;
+  int beats[$];
+  int beat;
+  send_read(kind_name, channel, read);
+  wait_started(read);
+  sector = sector_of(read);
+  if (sector == null || !sector.found()) begin
+    $display("%s found no mark", read.describe());
+    return;
+  end
+  foreach (out_beats[i]) begin
+    beat = out_beats[i] < 0 ? sector.out_beats + out_beats[i] : out_beats[i];
+    if (beat < 0 || beat >= sector.out_beats) continue;
+    beats.push_back(needed_beats(sector, beat));
+    beats.push_back(sector.beat_input_beat(sector.last_data_beat(beat)) + 1);
+    beats.push_back(sector.tlast_input_beat(beat) + 1);
+  end
+  beats.sort();
+  foreach (beats[i]) if (i == 0 || beats[i] != beats[i-1]) idle_before(read, beats[i], gap);
+endtask
+
+// Output always ready and the input idle for long gaps right after the
+// input beats that a data beat needs, so that every data beat is timed
+// from its own input beat, without the next beats of the read behind it
+task automatic test_idle_latency();
+  brd_eq_tb_read read;
+  channel_t channel;
+  int middle;
+  idle_pct = 0;
+  stall_pct = 0;
+  sink_mode = SINK_READY;
+  start_run(0, 0);
+  load_mmse();
+
+  // Full sectors, idle after the beats of the last data beat
+  send_with_idles("full_last", period_channel(1.0, 0), '{-1}, IDLE_GAP);
+  send_with_idles("fast_last", period_channel(1.002, 0), '{-1}, IDLE_GAP);
+  send_with_idles("slow_last", period_channel(0.998, 0), '{-1}, IDLE_GAP);
+
+  // Idles in the preamble, after the first data beat, in the middle of the
+  // data and before the tlast beat
+  send_read("preamble", period_channel(1.0, 0), read);
+  idle_before(read, 100, IDLE_GAP);
+  idle_before(read, MARK_END_BEATS - 20, IDLE_GAP);
+  middle = int'(test_rng.range(1, SECTOR_BEATS - 2));
+  send_with_idles("middle", period_channel(1.0, 0), '{0, middle, middle + 1}, IDLE_GAP);
+  send_read("before_tlast", period_channel(1.0, 0), read);
+  idle_before(read, read.beats - 1, IDLE_GAP);
+
+  // Short reads, idle after the beats of their last two data beats. The
+  // last beat is exempt, the one before it is not.
+  for (int i = 0; i < 3; i++) begin
+    channel = cut_channel(test_rng.range(PROBE_BEATS, PROBE_BEATS + (SMALL ? SECTOR_BEATS / 2 : 600)));
+    send_with_idles("short", channel, '{-2, -1}, IDLE_GAP);
+  end
+
+  // Marks found near the end of the read: gate 0 puts the mark end in beat
+  // MARK_END_BEATS at T = 1, and the cut leaves one to eight beats after it
+  for (int extra = 1; extra <= 8; extra++) begin
+    channel = cut_channel(MARK_END_BEATS + extra);
+    channel.gate = 0;
+    send_read("mark_near_end", channel, read);
+    idle_before(read, read.beats - 1, IDLE_GAP);
+  end
+  send_with_idles("last", period_channel(1.0, 0), '{-1}, IDLE_GAP);
+  finish_test();
+endtask
+
 task automatic run_test();
   case (test_name)
     "random": test_random();
@@ -726,6 +829,7 @@ task automatic run_test();
     "counters": test_counters();
     "reset_mid": test_reset_mid();
     "perf": test_perf();
+    "idle_latency": test_idle_latency();
     default: test_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

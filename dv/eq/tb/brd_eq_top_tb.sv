@@ -242,10 +242,12 @@ module brd_eq_top_tb;
   longint ready_low_cycles;
   longint valid_low_cycles;
   bit measure_latency;
+  bit output_held_seen;
   bit quiet;
   longint latency_worst;
   longint latency_beats;
   longint latency_over;
+  longint latency_late;
   longint perf_offered;
   longint perf_ready;
   longint perf_span;
@@ -287,6 +289,7 @@ module brd_eq_top_tb;
     count_length = 1'b0;
     apb_setup_seen = 1'b0;
     out_held = 1'b0;
+    output_held_seen = 1'b0;
     started.delete();
   endfunction
 
@@ -382,11 +385,23 @@ module brd_eq_top_tb;
   endfunction
 
   // Latency of every data beat of a finished sector, from the acceptance of
-  // the input beat that holds its last interpolated sample
+  // the input beat that holds its last interpolated sample. The limit holds
+  // only while the output has never been held since reset, and the last
+  // beat of a short read is exempt, because its tlast waits for the end of
+  // the read at the input. A beat over the limit is also timed from the
+  // input beat that completes its interpolated beat and from the one that
+  // tells it is not the last, and latency_late counts the beats over the
+  // limit from the latest of the three.
   function automatic void measure_sector_latency(input brd_eq_tb_sector sector);
     int beat;
+    int formed;
+    int decided;
+    int latest;
     longint latency;
+    string detail;
+    if (output_held_seen) return;
     for (int b = 0; b < sector.out_beats; b++) begin
+      if (b == sector.out_beats - 1 && sector.outcome[BRD_EQ_OUT_SHORT] != 0) continue;
       beat = sector.last_input_beat(b);
       if (beat == -2) test_fail($sformatf("no trace of %s beat %0d", sector.describe(), b));
       if (beat < 0) continue;
@@ -397,12 +412,29 @@ module brd_eq_top_tb;
       latency = sector.out_cycles[b] - sector.in_cycles[beat];
       latency_beats++;
       if (latency > latency_worst) latency_worst = latency;
-      if (latency > 64) begin
-        latency_over++;
-        if (latency_over <= 10)
-          $display("LATENCY %s beat %0d: %0d cycles from input beat %0d", sector.describe(), b,
-                   latency, beat);
+      if (latency <= 64) continue;
+
+      latency_over++;
+      formed = sector.beat_input_beat(sector.last_data_beat(b));
+      decided = sector.tlast_input_beat(b);
+      latest = beat;
+      detail = "";
+      if (formed > beat && formed < sector.beats) begin
+        latest = formed;
+        detail = $sformatf(", %0d after input beat %0d that completes interpolated beat %0d",
+                           sector.out_cycles[b] - sector.in_cycles[formed], formed,
+                           sector.last_data_beat(b));
       end
+      if (decided > latest && decided < sector.beats) begin
+        latest = decided;
+        detail = {detail, $sformatf(", %0d after input beat %0d that tells it is not the last",
+                                    sector.out_cycles[b] - sector.in_cycles[decided], decided)};
+      end
+      if (sector.out_cycles[b] - sector.in_cycles[latest] > 64) latency_late++;
+      if (latency_over <= 20)
+        $display("LATENCY %s beat %0d of %0d: out in cycle %0d, %0d cycles after input beat %0d in cycle %0d%s, limit 64",
+                 sector.describe(), b, sector.out_beats, sector.out_cycles[b], latency, beat,
+                 sector.in_cycles[beat], detail);
     end
   endfunction
 
@@ -432,6 +464,7 @@ module brd_eq_top_tb;
     latency_worst = 0;
     latency_beats = 0;
     latency_over = 0;
+    latency_late = 0;
     perf_offered = 0;
     perf_ready = 0;
     perf_span = 0;
@@ -616,7 +649,10 @@ module brd_eq_top_tb;
         test_fail($sformatf("watchdog: no beat moved for %0d cycles", gap_cycles));
       if (s_axis_tvalid !== 1'b1 && (source_current >= 0 || source_queue.size() != 0))
         input_idle_cycles++;
-      if (m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1) output_held_cycles++;
+      if (m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1) begin
+        output_held_cycles++;
+        output_held_seen = 1'b1;
+      end
       cover_cycle();
     end
   end
@@ -830,6 +866,7 @@ module brd_eq_top_tb;
     if (idle_pct > 90) idle_pct = 90;
     if (stall_pct > 90) stall_pct = 90;
     $display("idle %0d%% stall %0d%%", idle_pct, stall_pct);
+    if (stall_pct == 0) measure_latency = 1'b1;
     options_ready = 1'b1;
     apply_reset(RESET_CYCLES);
   endtask
@@ -846,6 +883,10 @@ module brd_eq_top_tb;
                           sectors.size(), sectors_done, sectors_dropped));
     if (mismatches != 0) test_fail($sformatf("%0d output mismatches", mismatches));
     if (protocol_errors != 0) test_fail($sformatf("%0d protocol errors", protocol_errors));
+    if (measure_latency)
+      $display("latency of %0d data beats: worst %0d cycles, %0d above 64, %0d of them also from the latest input beat they wait for",
+               latency_beats, latency_worst, latency_over, latency_late);
+    if (latency_over != 0) test_fail($sformatf("%0d data beats above 64 cycles", latency_over));
     $display("%0d reads, %0d input beats, %0d output beats, %0d cycles", sectors_done, beats_in,
              beats_out, cycle);
     $display("TEST PASSED");
