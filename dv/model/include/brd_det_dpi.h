@@ -19,6 +19,9 @@ void brd_det_dpi_param_word(int set, int offset, int word);
 int brd_det_dpi_param_read(int set, int offset);
 int brd_det_dpi_train(int set, int seed, int snr_centi_db, int alike);
 
+/* Training on the samples and bits 0 to n_bits - 1 of slots first_slot onwards */
+int brd_det_dpi_train_slots(int set, int first_slot, int slots, int n_bits);
+
 /* Sector buffers */
 int brd_det_dpi_channel(int slot, int seed, int snr_centi_db, int n_bits, int kind);
 void brd_det_dpi_set_bit(int slot, int k, int bit);

@@ -38,6 +38,12 @@ import "DPI-C" function int brd_det_dpi_train(
   input int snr_centi_db,
   input int alike
 );
+import "DPI-C" function int brd_det_dpi_train_slots(
+  input int set,
+  input int first_slot,
+  input int slots,
+  input int n_bits
+);
 
 // Sector buffers
 import "DPI-C" function int brd_det_dpi_channel(

@@ -106,6 +106,11 @@ typedef struct {
 } brd_det_train_opts_t;
 
 void brd_det_train_opts_default(brd_det_train_opts_t *opts);
+
+/* Unquantized training on given reads, samples[r][k] under bits[r][k] for k below n */
+int brd_det_train_samples(const brd_det_train_opts_t *opts, const int16_t *const *samples,
+                          const uint8_t *const *bits, int reads, int n,
+                          brd_det_float_params_t *fparams);
 int brd_det_train_float(const brd_det_channel_t *channel, const brd_det_train_opts_t *opts,
                         brd_rng_t *rng, brd_det_float_params_t *fparams);
 void brd_det_quantize(const brd_det_cfg_t *cfg, const brd_det_train_opts_t *opts,

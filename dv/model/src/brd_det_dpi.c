@@ -144,6 +144,36 @@ int brd_det_dpi_train(int set, int seed, int snr_centi_db, int alike) {
   return 0;
 }
 
+int brd_det_dpi_train_slots(int set, int first_slot, int slots, int n_bits) {
+  const int16_t *samples[BRD_DET_SLOTS];
+  const uint8_t *bits[BRD_DET_SLOTS];
+  brd_det_train_opts_t opts;
+  int index;
+
+  if (!valid_set(set, "brd_det_dpi_train_slots")) return -1;
+  if (first_slot < 0 || slots < 1 || first_slot + slots > BRD_DET_SLOTS) {
+    fprintf(stderr, "brd_det: training on slots %d to %d, slots are 0 to %d\n", first_slot,
+            first_slot + slots - 1, BRD_DET_SLOTS - 1);
+    return -1;
+  }
+  for (index = 0; index < slots; index++) {
+    const det_slot_t *entry = &det_slots[first_slot + index];
+    if (entry->count < n_bits) {
+      fprintf(stderr, "brd_det: training on %d bits of slot %d, which holds %d\n", n_bits,
+              first_slot + index, entry->count);
+      return -1;
+    }
+    samples[index] = entry->samples;
+    bits[index] = entry->bits;
+  }
+
+  brd_det_train_opts_default(&opts);
+  if (brd_det_train_samples(&opts, samples, bits, slots, n_bits, &det_float_params[set]) != 0)
+    return -1;
+  brd_det_quantize(&det_cfg, &opts, &det_float_params[set], &det_params[set]);
+  return 0;
+}
+
 /* Sector buffers */
 int brd_det_dpi_channel(int slot, int seed, int snr_centi_db, int n_bits, int kind) {
   det_slot_t *entry = get_slot(slot, "brd_det_dpi_channel");

@@ -145,42 +145,35 @@ static void fit_predictor(const noise_stats_t *stats, int order, double *filter,
   filter[2] = -w2 / *sigma;
 }
 
-int brd_det_train_float(const brd_det_channel_t *channel, const brd_det_train_opts_t *opts,
-                        brd_rng_t *rng, brd_det_float_params_t *fparams) {
-  int n = opts->train_bits;
-  uint8_t *bits;
-  int16_t *samples;
+/* Reads of n samples each, with the bits written under them. A pattern
+   never spans two reads. */
+int brd_det_train_samples(const brd_det_train_opts_t *opts, const int16_t *const *samples,
+                          const uint8_t *const *bits, int reads, int n,
+                          brd_det_float_params_t *fparams) {
   double count[BRD_DET_PATTERNS];
   noise_stats_t stats[BRD_DET_SETS];
   noise_stats_t pooled;
   double log_sigma_min = 0.0;
+  int read;
   int k;
   int p;
   int c;
   int i;
   int j;
 
-  if (n < 64 || opts->order < 0 || opts->order > 2) return -1;
-  bits = (uint8_t *)malloc((size_t)n);
-  samples = (int16_t *)malloc((size_t)n * sizeof(int16_t));
-  if (!bits || !samples) {
-    free(bits);
-    free(samples);
-    return -1;
-  }
+  if (reads < 1 || n < 64 || opts->order < 0 || opts->order > 2) return -1;
   memset(fparams, 0, sizeof(*fparams));
   memset(count, 0, sizeof(count));
   memset(stats, 0, sizeof(stats));
   memset(&pooled, 0, sizeof(pooled));
 
-  for (k = 0; k < n; k++) bits[k] = (uint8_t)(brd_rng_next(rng) >> 63);
-  brd_det_channel_run(channel, bits, n, rng, samples);
-
   /* Means of the three samples of each pattern */
-  for (k = 4; k < n; k++) {
-    p = pattern_at(bits, k);
-    count[p] += 1.0;
-    for (i = 0; i < BRD_DET_TAPS; i++) fparams->mu[p][i] += (double)samples[k - i];
+  for (read = 0; read < reads; read++) {
+    for (k = 4; k < n; k++) {
+      p = pattern_at(bits[read], k);
+      count[p] += 1.0;
+      for (i = 0; i < BRD_DET_TAPS; i++) fparams->mu[p][i] += (double)samples[read][k - i];
+    }
   }
   for (p = 0; p < BRD_DET_PATTERNS; p++) {
     for (i = 0; i < BRD_DET_TAPS; i++) {
@@ -189,14 +182,17 @@ int brd_det_train_float(const brd_det_channel_t *channel, const brd_det_train_op
   }
 
   /* Noise correlations of each set */
-  for (k = 4; k < n; k++) {
-    double noise[BRD_DET_TAPS];
-    p = pattern_at(bits, k);
-    c = p >> 2;
-    for (i = 0; i < BRD_DET_TAPS; i++) noise[i] = (double)samples[k - i] - fparams->mu[p][i];
-    stats[c].count += 1.0;
-    for (i = 0; i < BRD_DET_TAPS; i++) {
-      for (j = 0; j < BRD_DET_TAPS; j++) stats[c].r[i][j] += noise[i] * noise[j];
+  for (read = 0; read < reads; read++) {
+    for (k = 4; k < n; k++) {
+      double noise[BRD_DET_TAPS];
+      p = pattern_at(bits[read], k);
+      c = p >> 2;
+      for (i = 0; i < BRD_DET_TAPS; i++)
+        noise[i] = (double)samples[read][k - i] - fparams->mu[p][i];
+      stats[c].count += 1.0;
+      for (i = 0; i < BRD_DET_TAPS; i++) {
+        for (j = 0; j < BRD_DET_TAPS; j++) stats[c].r[i][j] += noise[i] * noise[j];
+      }
     }
   }
   for (c = 0; c < BRD_DET_SETS; c++) {
@@ -215,10 +211,38 @@ int brd_det_train_float(const brd_det_channel_t *channel, const brd_det_train_op
   }
   for (c = 0; c < BRD_DET_SETS; c++) fparams->bias[c] = brd_log(fparams->sigma[c]) - log_sigma_min;
   fparams->scale = 1.0;
+  return 0;
+}
+
+/* One read of known random bits through the detector's own channel */
+int brd_det_train_float(const brd_det_channel_t *channel, const brd_det_train_opts_t *opts,
+                        brd_rng_t *rng, brd_det_float_params_t *fparams) {
+  int n = opts->train_bits;
+  uint8_t *bits;
+  int16_t *samples;
+  const uint8_t *read_bits;
+  const int16_t *read_samples;
+  int status;
+  int k;
+
+  if (n < 64 || opts->order < 0 || opts->order > 2) return -1;
+  bits = (uint8_t *)malloc((size_t)n);
+  samples = (int16_t *)malloc((size_t)n * sizeof(int16_t));
+  if (!bits || !samples) {
+    free(bits);
+    free(samples);
+    return -1;
+  }
+
+  for (k = 0; k < n; k++) bits[k] = (uint8_t)(brd_rng_next(rng) >> 63);
+  brd_det_channel_run(channel, bits, n, rng, samples);
+  read_bits = bits;
+  read_samples = samples;
+  status = brd_det_train_samples(opts, &read_samples, &read_bits, 1, n, fparams);
 
   free(bits);
   free(samples);
-  return 0;
+  return status;
 }
 
 static int round_clamp(double value, int low, int high) {
