@@ -8,6 +8,9 @@ module brd_eq_chain_tb;
   localparam int CODE_SLOT = 0;
   localparam int DECODE_SLOT = 1;
   localparam int DETECT_SLOT = 0;
+  localparam int TRAIN_SLOT = 1;
+  localparam int TRAIN_READS = 8;
+  localparam int ALIGN_BITS = 1024;
   localparam int DEFAULT_SECTORS = 4;
   localparam real EBN0_CLEAN = 12.0;
   localparam int DEFAULT_SNR = 1700;
@@ -17,6 +20,7 @@ module brd_eq_chain_tb;
   localparam int REPORT_LIMIT = 8;
   localparam int MISMATCH_LIMIT = 40;
   localparam int CYCLES_PER_SECTOR = 50_000;
+  localparam int CYCLES_PER_TRAIN_READ = 10_000;
   localparam logic [31:0] CHAIN_LMS = 32'h0000_0801;
   localparam int BANK_AFTER_FIRST_COMMIT = 1;
 
@@ -43,7 +47,9 @@ module brd_eq_chain_tb;
   logic eq_s_tlast;
   logic [TAG_W-1:0] eq_s_tuser;
 
-  // Equalizer to detector, with a gate that inserts idles and stalls
+  // Equalizer to detector, with a gate that inserts idles and stalls. The
+  // beats of the training reads are taken by the testbench, the rest by
+  // the detector.
   logic eq_m_tvalid;
   logic eq_m_tready;
   logic [SAMPLE_BEAT_W-1:0] eq_m_tdata;
@@ -52,6 +58,8 @@ module brd_eq_chain_tb;
   logic det_s_tvalid;
   logic det_s_tready;
   logic sample_gate;
+  logic to_detector;
+  int eq_beats_taken;
 
   // Detector to decoder, gated the same way
   logic det_m_tvalid;
@@ -88,8 +96,8 @@ module brd_eq_chain_tb;
   logic dec_pready;
   logic dec_pslverr;
 
-  assign det_s_tvalid = eq_m_tvalid && sample_gate;
-  assign eq_m_tready  = det_s_tready && sample_gate;
+  assign det_s_tvalid = eq_m_tvalid && sample_gate && to_detector;
+  assign eq_m_tready  = (det_s_tready || !to_detector) && sample_gate;
   assign dec_s_tvalid = det_m_tvalid && symbol_gate;
   assign det_m_tready = dec_s_tready && symbol_gate;
 
@@ -199,6 +207,7 @@ module brd_eq_chain_tb;
 
   int seed;
   int sectors;
+  int reads;
   int snr_centi_db;
   int idle_pct;
   int stall_pct;
@@ -229,8 +238,16 @@ module brd_eq_chain_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (running && cycle > longint'(sectors + 1) * CYCLES_PER_SECTOR) test_fail("watchdog");
+    if (running && cycle > longint'(sectors + 1) * CYCLES_PER_SECTOR +
+                           longint'(TRAIN_READS) * CYCLES_PER_TRAIN_READ)
+      test_fail("watchdog");
   end
+
+  assign to_detector = eq_beats_taken >= TRAIN_READS * EQ_BEATS;
+
+  initial eq_beats_taken = 0;
+  always @(posedge clk)
+    if (eq_m_tvalid === 1'b1 && eq_m_tready === 1'b1) eq_beats_taken <= eq_beats_taken + 1;
 
   // Mismatch reports name the block, read, beat and the model it disagreed with
   function automatic void link_mismatch(input string block, input int read, input int beat,
@@ -287,10 +304,8 @@ module brd_eq_chain_tb;
   // set for a few reads
   initial begin
     wait (running);
-    if (reload_read != 0) begin
-      wait (first_beats_taken == reload_read);
-      apb_write(1'b1, brd_eq_pkg::REG_CTRL, 32'h1);
-    end
+    wait (first_beats_taken == reload_read);
+    apb_write(1'b1, brd_eq_pkg::REG_CTRL, 32'h1);
     reload_written = 1'b1;
   end
 
@@ -341,7 +356,7 @@ module brd_eq_chain_tb;
     wait (running);
     forever begin
       @(posedge clk);
-      if (det_s_tvalid === 1'b1 && det_s_tready === 1'b1) begin
+      if (eq_m_tvalid === 1'b1 && eq_m_tready === 1'b1) begin
         if (sample_expected.size() != 0) sample = sample_expected.pop_front();
         check_link("equalizer", sample.read >= 0, sample.read, sample.beat, LINK_W'(sample.data),
                    LINK_W'(eq_m_tdata), sample.last, eq_m_tlast, sample.tag, eq_m_tuser,
@@ -429,15 +444,23 @@ module brd_eq_chain_tb;
     foreach (symbols[n]) symbols[n] = brd_model_hd(CODE_SLOT, n);
   endfunction
 
-  function automatic int codeword_bit(input int symbols[], input int k);
-    return (symbols[k/4] >> (k % 4)) & 1;
+  function automatic void codeword_bits(input int symbols[], output bit data[]);
+    data = new[N_BITS];
+    foreach (data[k]) data[k] = 1'((symbols[k/4] >> (k % 4)) & 1);
   endfunction
 
-  // Writes the codeword through the equalizer model's channel and runs the
-  // read, queueing its ADC beats and expected samples. Returns the mean
-  // square error of the data samples against the target values.
-  function automatic real equalize_read(input int read, input int read_seed,
-                                        input logic [TAG_W-1:0] tag, input int symbols[]);
+  // Target 20, 40, 20 of the written bits
+  function automatic real target_value(input bit data[], input int k);
+    int level[3];
+    for (int d = 0; d < 3; d++) level[d] = 2 * int'(data[k-d]) - 1;
+    return 20.0 * level[0] + 40.0 * level[1] + 20.0 * level[2];
+  endfunction
+
+  // Writes the data bits through the equalizer model's channel and runs the
+  // read, queueing its ADC beats and expected samples. With no bits given
+  // the channel writes random ones, which come back in data.
+  function automatic void equalize_read(input int read, input int read_seed,
+                                        input logic [TAG_W-1:0] tag, inout bit data[]);
     int adc_beats;
     int out_beats;
     int samples[8];
@@ -445,23 +468,30 @@ module brd_eq_chain_tb;
     int last;
     int out_tag;
     real period;
-    real ideal;
     real error_sum;
-    int level[3];
+    bit given;
     logic [ADC_BEAT_W-1:0] adc_beat;
     sample_beat_t expected;
 
-    for (int k = 0; k < N_BITS; k++)
-      if (brd_eq_tb_pkg::brd_eq_dpi_set_bit(read, k, codeword_bit(symbols, k)) != 0)
-        test_fail("equalizer model took no data bits");
+    given = data.size() != 0;
+    if (given && data.size() != N_BITS) test_fail("data bits of another length");
+    if (given)
+      foreach (data[k])
+        if (brd_eq_tb_pkg::brd_eq_dpi_set_bit(read, k, int'(data[k])) != 0)
+          test_fail("equalizer model took no data bits");
     period = 1.0 + PERIOD_SPREAD * (real'(rng.range(-1000, 1000)) / 1000.0);
     adc_beats = brd_eq_tb_pkg::brd_eq_dpi_channel(read, read_seed, period, PW50,
                                                   real'(snr_centi_db) / 100.0, JITTER_SHARE, -1,
                                                   N_BITS, brd_eq_tb_pkg::TAIL_BITS, 0, 1);
     if (adc_beats < 1) test_fail("equalizer channel refused the read");
-    for (int k = 0; k < N_BITS; k++)
-      if (brd_eq_tb_pkg::brd_eq_dpi_bit(read, k) != codeword_bit(symbols, k))
+    if (!given) data = new[N_BITS];
+    foreach (data[k]) begin
+      int written;
+      written = brd_eq_tb_pkg::brd_eq_dpi_bit(read, k);
+      if (given ? written != int'(data[k]) : written != 0 && written != 1)
         test_fail($sformatf("equalizer channel wrote another data bit %0d", k));
+      data[k] = 1'(written);
+    end
 
     for (int b = 0; b < adc_beats; b++) begin
       void'(brd_eq_tb_pkg::brd_eq_dpi_adc_beat(read, b, samples));
@@ -491,19 +521,63 @@ module brd_eq_chain_tb;
       expected.tag = TAG_W'(out_tag);
       sample_expected.push_back(expected);
 
-      // Error against the target 20, 40, 20 of the written bits
-      foreach (samples[i]) begin
-        if (8 * b + i < 2) continue;
-        for (int d = 0; d < 3; d++) level[d] = 2 * codeword_bit(symbols, 8 * b + i - d) - 1;
-        ideal = 20.0 * level[0] + 40.0 * level[1] + 20.0 * level[2];
-        error_sum += (real'(samples[i]) - ideal) ** 2;
-      end
+      foreach (samples[i])
+        if (8 * b + i >= 2)
+          error_sum += (real'(samples[i]) - target_value(data, 8 * b + i)) ** 2;
     end
     $display("read %0d seed %0d T %f: mark beat %0d, k_end %0d, SNR at the detector %.2f dB", read,
              read_seed, period, outcome[brd_eq_tb_pkg::BRD_EQ_OUT_MARK_BEAT],
              outcome[brd_eq_tb_pkg::BRD_EQ_OUT_K_END],
              10.0 * $log10(TARGET_ENERGY * (N_BITS - 2) / error_sum));
-    return error_sum / (N_BITS - 2);
+  endfunction
+
+  // Equalized sample k of a read, as the model expects it on the link
+  function automatic int model_sample(input int read, input int k);
+    logic [SAMPLE_W-1:0] sample;
+    sample = sample_expected[EQ_BEATS*read+k/8].data[SAMPLE_W*(k%8)+:SAMPLE_W];
+    return brd_eq_tb_pkg::sign_extend(32'(sample), SAMPLE_W);
+  endfunction
+
+  // A read whose mark was found at the wrong bit, or which slipped, fits its
+  // written bits better at a shift of one or two bits at one of its ends
+  function automatic bit locked_at_right_bit(input int read, input bit data[]);
+    int first[2];
+    real error[5];
+    first[0] = 4;
+    first[1] = N_BITS - 2 - ALIGN_BITS;
+    foreach (first[w]) begin
+      error = '{default: 0.0};
+      for (int k = first[w]; k < first[w] + ALIGN_BITS; k++)
+        for (int shift = -2; shift <= 2; shift++)
+          error[shift+2] += (real'(model_sample(read, k)) - target_value(data, k + shift)) ** 2;
+      for (int shift = -2; shift <= 2; shift++)
+        if (shift != 0 && error[shift+2] <= error[2]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Detector tables from the equalized samples of the training reads that
+  // locked at the right bit. Returns how many trained.
+  function automatic int train_detector(input bit data[][]);
+    int trained;
+    trained = 0;
+    for (int read = 0; read < TRAIN_READS; read++) begin
+      if (!locked_at_right_bit(read, data[read])) begin
+        $display("training read %0d fits its bits better at another shift and is left out",
+                 read);
+        continue;
+      end
+      for (int k = 0; k < N_BITS; k++) begin
+        brd_det_tb_pkg::brd_det_dpi_set_sample(TRAIN_SLOT + trained, k, model_sample(read, k));
+        brd_det_tb_pkg::brd_det_dpi_set_bit(TRAIN_SLOT + trained, k, int'(data[read][k]));
+      end
+      trained++;
+    end
+    if (trained == 0) test_fail("no training read locked at the right bit");
+    if (brd_det_tb_pkg::brd_det_dpi_train_slots(brd_det_tb_pkg::MODEL_SET_TRAINED, TRAIN_SLOT,
+                                                trained, N_BITS) != 0)
+      test_fail("detector training failed");
+    return trained;
   endfunction
 
   // Detects the equalized samples with the committed set and decodes the
@@ -517,14 +591,8 @@ module brd_eq_chain_tb;
     int symbol_errors;
     symbol_beat_t expected;
 
-    for (int b = 0; b < EQ_BEATS; b++) begin
-      for (int i = 0; i < 8; i++) begin
-        logic [SAMPLE_W-1:0] sample;
-        sample = sample_expected[EQ_BEATS*read+b].data[SAMPLE_W*i+:SAMPLE_W];
-        brd_det_tb_pkg::brd_det_dpi_set_sample(DETECT_SLOT, 8 * b + i,
-                                               brd_eq_tb_pkg::sign_extend(32'(sample), SAMPLE_W));
-      end
-    end
+    for (int k = 0; k < N_BITS; k++)
+      brd_det_tb_pkg::brd_det_dpi_set_sample(DETECT_SLOT, k, model_sample(read, k));
     if (brd_det_tb_pkg::brd_det_dpi_detect(
             DETECT_SLOT, brd_det_tb_pkg::MODEL_SET_BANK + BANK_AFTER_FIRST_COMMIT, N_BITS
         ) != DETECT_BEATS)
@@ -564,11 +632,10 @@ module brd_eq_chain_tb;
     logic status_error;
     int coef[brd_eq_tb_pkg::BRD_EQ_TAPS_MAX];
     int codewords[][];
+    bit data[][];
     int read_seeds[];
     logic [TAG_W-1:0] tags[];
-    real square_errors[];
-    real sorted_errors[$];
-    int train_snr;
+    int trained;
     int converged;
 
     rst_n = 1'b1;
@@ -586,12 +653,13 @@ module brd_eq_chain_tb;
     if (!$value$plusargs("IDLE_PCT=%d", idle_pct)) idle_pct = 10;
     if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = 20;
     rng = new(longint'(seed) * 7 + 3);
-    reload_read = sectors / 2;
+    reads = TRAIN_READS + sectors;
+    reload_read = TRAIN_READS + sectors / 2;
     reload_written = 1'b0;
     scoreboard = new($sformatf("decoder (decoder model) seed %0d", seed));
-    if (sectors < 1 || sectors > brd_eq_tb_pkg::BRD_EQ_SLOTS)
-      test_fail($sformatf("%0d sectors, the model holds 1 to %0d", sectors,
-                          brd_eq_tb_pkg::BRD_EQ_SLOTS));
+    if (sectors < 1 || reads > brd_eq_tb_pkg::BRD_EQ_SLOTS)
+      test_fail($sformatf("%0d sectors, the model holds 1 to %0d after %0d training reads",
+                          sectors, brd_eq_tb_pkg::BRD_EQ_SLOTS - TRAIN_READS, TRAIN_READS));
 
     // Models at the shipped sizes
     if (N_BITS != brd_det_tb_cfg_pkg::CFG_N_BITS || DETECT_BEATS != BEATS_IN ||
@@ -615,8 +683,8 @@ module brd_eq_chain_tb;
       test_fail("equalizer model refused the configuration");
     if (brd_eq_tb_pkg::brd_eq_dpi_mmse(PW50, real'(snr_centi_db) / 100.0, JITTER_SHARE, coef) != 0)
       test_fail("equalizer model gave no MMSE coefficients");
-    $display("eq chain seed %0d SNR %0d sectors %0d idle %0d%% stall %0d%%", seed, snr_centi_db,
-             sectors, idle_pct, stall_pct);
+    $display("eq chain seed %0d SNR %0d training reads %0d sectors %0d idle %0d%% stall %0d%%",
+             seed, snr_centi_db, TRAIN_READS, sectors, idle_pct, stall_pct);
 
     repeat (RESET_CYCLES) @(posedge clk);
     #2 rst_n = 1'b1;
@@ -629,30 +697,28 @@ module brd_eq_chain_tb;
       eq_write(brd_eq_pkg::REG_COEF + 12'(4 * i), 32'(coef[i]) & 32'h3FF);
     eq_write(brd_eq_pkg::REG_CTRL, 32'h1);
 
-    // Reads through the equalizer model, all before the first beat
-    codewords = new[sectors];
-    read_seeds = new[sectors];
-    tags = new[sectors];
-    square_errors = new[sectors];
-    for (int read = 0; read < sectors; read++) begin
+    // Reads through the equalizer model, all before the first beat. The
+    // training reads of random data come first, then the codewords.
+    codewords = new[reads];
+    data = new[reads];
+    read_seeds = new[reads];
+    tags = new[reads];
+    for (int read = 0; read < reads; read++) begin
       read_seeds[read] = seed * 100 + read;
       tags[read] = TAG_W'(rng.next());
-      if (read == reload_read && read != 0 &&
+      if (read == reload_read &&
           brd_eq_tb_pkg::brd_eq_dpi_write(int'(brd_eq_pkg::REG_CTRL), 1, 4'hF) != 0)
         test_fail("equalizer model refused the second COEF_LOAD");
-      make_codeword(read_seeds[read], codewords[read]);
-      square_errors[read] = equalize_read(read, read_seeds[read], tags[read], codewords[read]);
-      sorted_errors.push_back(square_errors[read]);
+      if (read >= TRAIN_READS) begin
+        make_codeword(read_seeds[read], codewords[read]);
+        codeword_bits(codewords[read], data[read]);
+      end
+      equalize_read(read, read_seeds[read], tags[read], data[read]);
     end
 
-    // The detector model trains on its own channel at the median SNR of
-    // the equalized reads, because it takes no training samples by DPI
-    sorted_errors.sort();
-    train_snr = int'(1000.0 * $log10(TARGET_ENERGY / sorted_errors[sectors/2]));
-    $display("detector trained at %0d centi-dB", train_snr);
-    if (brd_det_tb_pkg::brd_det_dpi_train(brd_det_tb_pkg::MODEL_SET_TRAINED, seed, train_snr, 0)
-        != 0)
-      test_fail("detector training failed");
+    trained = train_detector(data);
+    $display("detector trained on the equalized samples of %0d of %0d training reads", trained,
+             TRAIN_READS);
     foreach (words[i]) begin
       words[i] = brd_det_tb_pkg::brd_det_dpi_param_read(brd_det_tb_pkg::MODEL_SET_TRAINED,
                                                         brd_det_tb_pkg::param_address(i));
@@ -660,7 +726,7 @@ module brd_eq_chain_tb;
           brd_det_tb_pkg::MODEL_SET_BANK + BANK_AFTER_FIRST_COMMIT,
           brd_det_tb_pkg::param_address(i), words[i]);
     end
-    for (int read = 0; read < sectors; read++)
+    for (int read = TRAIN_READS; read < reads; read++)
       detect_and_decode(read, read_seeds[read], tags[read], codewords[read]);
 
     // Detector set committed into bank 1
@@ -679,7 +745,7 @@ module brd_eq_chain_tb;
     // Read-back of the last read and the counters, once the streams match
     if (sample_errors + symbol_errors == 0 && scoreboard.empty()) begin
       brd_eq_tb_pkg::brd_eq_dpi_read_open(0);
-      for (int read = 0; read < sectors; read++) begin
+      for (int read = 0; read < reads; read++) begin
         brd_eq_tb_pkg::brd_eq_dpi_latch(read);
         brd_eq_tb_pkg::brd_eq_dpi_count(read);
       end
