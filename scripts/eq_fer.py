@@ -153,18 +153,19 @@ def table(results, pw50_key):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reads", type=int, default=FULL_READS, help="reads a point")
-    parser.add_argument("--fixed-snr", type=float, nargs="+", default=[15.9, 16.0, 16.1],
+    parser.add_argument("--fixed-snr", type=float, nargs="+", default=[16.0, 16.1],
                         help="starting grid of the fixed chain, extended until 1e-3 is bracketed")
-    parser.add_argument("--float-snr", type=float, nargs="+", default=[15.9, 16.0, 16.1])
-    parser.add_argument("--ideal-snr", type=float, nargs="+", default=[15.6, 15.7, 15.8])
-    parser.add_argument("--wide-snr", type=float, nargs="+", default=[17.7, 17.8, 17.9],
+    parser.add_argument("--float-snr", type=float, nargs="+", default=[16.0, 16.1])
+    parser.add_argument("--ideal-snr", type=float, nargs="+", default=[15.6, 15.7])
+    parser.add_argument("--wide-snr", type=float, nargs="+", default=[17.7, 17.8],
                         help="starting grid of the equalizers at PW50 = 2.4")
     parser.add_argument("--wide-ideal-snr", type=float, nargs="+", default=[17.5, 17.6])
+    parser.add_argument("--chains", nargs="*", default=list(CHAINS), help="chains at PW50 = 2.0")
     parser.add_argument("--wide-chains", nargs="*", default=list(CHAINS))
     parser.add_argument("--wide-reads", type=int, help="reads a point at PW50 = 2.4 (--reads)")
     parser.add_argument("--extra-points", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--threads", type=int, default=min(6, default_threads()))
+    parser.add_argument("--threads", type=int, default=min(4, default_threads()))
     parser.add_argument("--build-dir", default="build/study")
     args = parser.parse_args()
 
@@ -177,7 +178,7 @@ def main():
     wide_reads = args.wide_reads or args.reads
     results = {"reads": args.reads, "wide_reads": wide_reads, "seed": args.seed,
                "registers": REGISTERS, "pw50_2.0": {}, "pw50_2.4": {}}
-    for pw50, key, chains, reads in ((2.0, "pw50_2.0", CHAINS, args.reads),
+    for pw50, key, chains, reads in ((2.0, "pw50_2.0", args.chains, args.reads),
                                      (2.4, "pw50_2.4", args.wide_chains, wide_reads)):
         for chain in chains:
             if pw50 == 2.0:
