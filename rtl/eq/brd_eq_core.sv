@@ -18,24 +18,21 @@ module brd_eq_core
     output logic                                                          fir_units_valid,
     output brd_eq_beat_t                                                  fir_units_beat,
     output logic           [SAMPLES_PER_BEAT-1:0][     OUT_W-1:0]         fir_units_y,
+    output logic           [          N_TAPS-1:0][    COEF_W-1:0]         fir_out_coef,
     input  logic                                                          sync_units_valid,
     input  brd_eq_mark_t                                                  sync_units_mark,
     output logic                                                          ted_nco_valid,
     output logic           [       READ_ID_W-1:0]                         ted_nco_read,
     output logic           [          BEAT_W-1:0]                         ted_nco_beat,
     output logic signed    [            TE_W-1:0]                         ted_nco_error,
-    output logic                                                          lms_nco_resolved,
-    output logic                                                          lms_out_valid,
-    output logic           [       READ_ID_W-1:0]                         lms_out_read,
-    output logic           [          N_TAPS-1:0][    COEF_W-1:0]         lms_out_coef
+    output logic                                                          lms_nco_resolved
 );
 
   // Coefficients into the FIR
   logic [N_TAPS-1:0][COEF_W-1:0] lms_fir_coef;
 
-  // Samples and coefficients of each beat, beside its output
+  // Samples of each beat, beside its output
   logic [SAMPLES_PER_BEAT-1:0][X_W-1:0] fir_ted_x;
-  logic [N_TAPS-1:0][COEF_W-1:0] fir_ted_coef;
 
   // Decided beats to the LMS
   logic ted_lms_valid;
@@ -45,9 +42,6 @@ module brd_eq_core
   logic [MU_W-1:0] ted_lms_mu;
   logic [SAMPLES_PER_BEAT-1:0][1:0] ted_lms_sign;
   logic [SAMPLES_PER_BEAT-1:0][X_W-1:0] ted_lms_x;
-  logic ted_lms_readback;
-  logic [READ_ID_W-1:0] ted_lms_read;
-  logic [N_TAPS-1:0][COEF_W-1:0] ted_lms_coef;
 
   brd_eq_fir #(
       .ADC_W (ADC_W),
@@ -64,13 +58,12 @@ module brd_eq_core
       .fir_units_beat  (fir_units_beat),
       .fir_units_y     (fir_units_y),
       .fir_ted_x       (fir_ted_x),
-      .fir_ted_coef    (fir_ted_coef)
+      .fir_out_coef    (fir_out_coef)
   );
 
   brd_eq_ted #(
       .ADC_W (ADC_W),
       .OUT_W (OUT_W),
-      .N_TAPS(N_TAPS),
       .N_BITS(N_BITS)
   ) u_ted (
       .clk             (clk),
@@ -80,7 +73,6 @@ module brd_eq_core
       .fir_units_beat  (fir_units_beat),
       .fir_units_y     (fir_units_y),
       .fir_ted_x       (fir_ted_x),
-      .fir_ted_coef    (fir_ted_coef),
       .sync_units_valid(sync_units_valid),
       .sync_units_mark (sync_units_mark),
       .ted_nco_valid   (ted_nco_valid),
@@ -93,10 +85,7 @@ module brd_eq_core
       .ted_lms_update  (ted_lms_update),
       .ted_lms_mu      (ted_lms_mu),
       .ted_lms_sign    (ted_lms_sign),
-      .ted_lms_x       (ted_lms_x),
-      .ted_lms_readback(ted_lms_readback),
-      .ted_lms_read    (ted_lms_read),
-      .ted_lms_coef    (ted_lms_coef)
+      .ted_lms_x       (ted_lms_x)
   );
 
   brd_eq_lms #(
@@ -117,13 +106,7 @@ module brd_eq_core
       .ted_lms_mu        (ted_lms_mu),
       .ted_lms_sign      (ted_lms_sign),
       .ted_lms_x         (ted_lms_x),
-      .ted_lms_readback  (ted_lms_readback),
-      .ted_lms_read      (ted_lms_read),
-      .ted_lms_coef      (ted_lms_coef),
-      .lms_nco_resolved  (lms_nco_resolved),
-      .lms_out_valid     (lms_out_valid),
-      .lms_out_read      (lms_out_read),
-      .lms_out_coef      (lms_out_coef)
+      .lms_nco_resolved  (lms_nco_resolved)
   );
 
 endmodule

@@ -2,8 +2,9 @@
 // the cycle it enters and registers it beside a window of its own samples and
 // the last N_TAPS - 1 samples of the read. The next stage multiplies, and
 // the tree sums each output sample with the rounding constant as an extra
-// operand, two levels in its first stage and one in each after. End tokens
-// pass through in order with the beats.
+// operand, two levels in its first stage and one in each after. The set
+// leaves with the beat for the read-back. End tokens pass through in order
+// with the beats.
 module brd_eq_fir
   import brd_eq_pkg::*;
 #(
@@ -25,7 +26,7 @@ module brd_eq_fir
     output brd_eq_beat_t                                         fir_units_beat,
     output logic         [SAMPLES_PER_BEAT-1:0][    OUT_W-1:0]   fir_units_y,
     output logic         [SAMPLES_PER_BEAT-1:0][      X_W-1:0]   fir_ted_x,
-    output logic         [          N_TAPS-1:0][   COEF_W-1:0]   fir_ted_coef
+    output logic         [          N_TAPS-1:0][   COEF_W-1:0]   fir_out_coef
 );
 
   localparam int HISTORY = N_TAPS - 1;
@@ -189,6 +190,6 @@ module brd_eq_fir
   assign fir_units_valid = valid_q[LATENCY];
   assign fir_units_beat = beat_q[LATENCY];
   assign fir_ted_x = x_q[LATENCY];
-  assign fir_ted_coef = coef_q[LATENCY];
+  assign fir_out_coef = coef_q[LATENCY];
 
 endmodule

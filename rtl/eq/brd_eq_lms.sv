@@ -32,13 +32,7 @@ module brd_eq_lms
     input  logic           [            MU_W-1:0]                     ted_lms_mu,
     input  logic           [SAMPLES_PER_BEAT-1:0][           1:0]     ted_lms_sign,
     input  logic           [SAMPLES_PER_BEAT-1:0][       X_W-1:0]     ted_lms_x,
-    input  logic                                                      ted_lms_readback,
-    input  logic           [       READ_ID_W-1:0]                     ted_lms_read,
-    input  logic           [          N_TAPS-1:0][COEF_W-1:0]         ted_lms_coef,
-    output logic                                                      lms_nco_resolved,
-    output logic                                                      lms_out_valid,
-    output logic           [       READ_ID_W-1:0]                     lms_out_read,
-    output logic           [          N_TAPS-1:0][COEF_W-1:0]         lms_out_coef
+    output logic                                                      lms_nco_resolved
 );
 
   localparam int MAIN_TAP = (N_TAPS - 1) / 2;
@@ -393,22 +387,6 @@ module brd_eq_lms
   always_comb begin
     for (int tap = 0; tap < N_TAPS; tap++) begin
       lms_fir_coef[tap] = load ? load_coef[tap] : acc_q[tap][ACC_W-1-:COEF_W];
-    end
-  end
-
-  // Read-back of the set used by beat m_d
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lms_out_valid <= 1'b0;
-    end else begin
-      lms_out_valid <= ted_lms_readback;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ted_lms_readback) begin
-      lms_out_read <= ted_lms_read;
-      lms_out_coef <= ted_lms_coef;
     end
   end
 

@@ -20,15 +20,13 @@ module brd_eq_out
     input  brd_eq_beat_t                                        fir_units_beat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [SAMPLES_PER_BEAT-1:0][   OUT_W-1:0] fir_units_y,
+    input  logic           [          N_TAPS-1:0][  COEF_W-1:0] fir_out_coef,
     input  logic                                                sync_units_valid,
     input  brd_eq_mark_t                                        sync_units_mark,
     input  logic                                                zps_out_valid,
     input  logic           [       READ_ID_W-1:0]               zps_out_read,
     input  logic signed    [         ANGLE_W-1:0]               zps_out_phase,
     input  logic signed    [         ANGLE_W-1:0]               zps_out_delta,
-    input  logic                                                lms_out_valid,
-    input  logic           [       READ_ID_W-1:0]               lms_out_read,
-    input  logic           [          N_TAPS-1:0][  COEF_W-1:0] lms_out_coef,
     input  logic                                                nco_out_issue,
     output logic                                                out_nco_ready,
     output logic                                                out_in_release,
@@ -70,6 +68,7 @@ module brd_eq_out
     logic [READ_ID_W-1:0] read;
     logic [BEAT_W-1:0] beat;
     logic [PERIOD_W-1:0] period;
+    logic [N_TAPS-1:0][COEF_W-1:0] coef;
   } item_t;
 
   // Output beat, with the outcome of its read on the last beat
@@ -93,6 +92,7 @@ module brd_eq_out
     fir_item.read = fir_units_beat.read;
     fir_item.beat = fir_units_beat.beat;
     fir_item.period = fir_units_beat.period;
+    fir_item.coef = fir_out_coef;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,18 +334,10 @@ module brd_eq_out
   assign out_nco_ready = rst_n && credit;
 
   // Output queue
-  // The last beat of a found sector waits at the head until its read-back set
-  // has arrived, which can trail the beat by a few cycles, so the registers
-  // take the read's own values at the done.
   entry_t head;
   logic head_valid;
-  logic head_ready;
-  logic head_open;
-  logic [READ_SLOTS-1:0] readback_seen;
 
-  assign head_open = !head.last || !head.found || readback_seen[head.read];
-  assign m_axis_tvalid = rst_n && head_valid && head_open;
-  assign head_ready = m_axis_tready && head_open;
+  assign m_axis_tvalid = rst_n && head_valid;
 
   brd_eq_out_fifo #(
       .DEPTH(DEPTH),
@@ -357,7 +349,7 @@ module brd_eq_out
       .push_entry(push_entry),
       .head_valid(head_valid),
       .head_entry(head),
-      .head_ready(head_ready)
+      .head_ready(m_axis_tready)
   );
 
   assign m_axis_tdata = head.samples;
@@ -371,26 +363,6 @@ module brd_eq_out
   logic [ANGLE_W-1:0] delta_store[READ_SLOTS];
 
   for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : gen_store
-    logic coef_arrive;
-    logic slot_freed;
-
-    assign coef_arrive = lms_out_valid && lms_out_read == READ_ID_W'(slot);
-    assign slot_freed = out_in_release && out_in_release_read == READ_ID_W'(slot);
-
-    always_ff @(posedge clk) begin
-      if (coef_arrive) begin
-        coef_store[slot] <= lms_out_coef;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        readback_seen[slot] <= 1'b0;
-      end else if (coef_arrive || slot_freed) begin
-        readback_seen[slot] <= coef_arrive;
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (zps_out_valid && zps_out_read == READ_ID_W'(slot)) begin
         phase_store[slot] <= zps_out_phase;
@@ -398,9 +370,11 @@ module brd_eq_out
       end
     end
 
-    // The last beat to write is beat m_d, the last that an output beat uses.
+    // The last beat to write is beat m_d, the last that an output beat uses,
+    // so the set is in place before the sector's last beat is queued.
     always_ff @(posedge clk) begin
       if ((mark_beat || form) && exit_item.read == READ_ID_W'(slot)) begin
+        coef_store[slot]   <= exit_item.coef;
         period_store[slot] <= exit_item.period;
       end
     end

@@ -11,7 +11,6 @@ module brd_eq_ted
 #(
     parameter int ADC_W = 7,
     parameter int OUT_W = 8,
-    parameter int N_TAPS = 10,
     parameter int N_BITS = 36480,
     // Beats wait this many cycles before the decisions, so that the mark of
     // beat m_f has arrived when its chain runs. Stage 3b is one of them.
@@ -27,7 +26,6 @@ module brd_eq_ted
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [SAMPLES_PER_BEAT-1:0][   OUT_W-1:0]      fir_units_y,
     input  logic           [SAMPLES_PER_BEAT-1:0][     X_W-1:0]      fir_ted_x,
-    input  logic           [          N_TAPS-1:0][  COEF_W-1:0]      fir_ted_coef,
     input  logic                                                     sync_units_valid,
     input  brd_eq_mark_t                                             sync_units_mark,
     output logic                                                     ted_nco_valid,
@@ -40,10 +38,7 @@ module brd_eq_ted
     output logic                                                     ted_lms_update,
     output logic           [            MU_W-1:0]                    ted_lms_mu,
     output logic           [SAMPLES_PER_BEAT-1:0][           1:0]    ted_lms_sign,
-    output logic           [SAMPLES_PER_BEAT-1:0][     X_W-1:0]      ted_lms_x,
-    output logic                                                     ted_lms_readback,
-    output logic           [       READ_ID_W-1:0]                    ted_lms_read,
-    output logic           [          N_TAPS-1:0][  COEF_W-1:0]      ted_lms_coef
+    output logic           [SAMPLES_PER_BEAT-1:0][     X_W-1:0]      ted_lms_x
 );
 
   localparam int TARGET_W = 8;
@@ -86,7 +81,6 @@ module brd_eq_ted
     logic sync_window;
     samples_t y;
     logic [SAMPLES_PER_BEAT-1:0][X_W-1:0] x;
-    logic [N_TAPS-1:0][COEF_W-1:0] coef;
   } item_t;
 
   // Registers of the read, taken when the beat passes stage 1
@@ -140,8 +134,7 @@ module brd_eq_ted
           acq: fir_units_beat.acq,
           sync_window: fir_units_beat.sync_window,
           y: fir_units_y,
-          x: fir_ted_x,
-          coef: fir_ted_coef
+          x: fir_ted_x
       };
 
   assign wait_valid[0] = fir_units_valid;
@@ -584,7 +577,6 @@ module brd_eq_ted
   logic data_s5;
   logic error_s5;
   logic update_s5;
-  logic readback_s5;
   product_t [ROWS-1:0][IDEALS-1:0] product_s5;
   logic [SAMPLES_PER_BEAT-1:0][PATHS-1:0][1:0] sign_s5;
 
@@ -605,8 +597,6 @@ module brd_eq_ted
       data_s5 <= data;
       error_s5 <= (data && has_next_s4) || (preamble && regular);
       update_s5 <= data && has_next_s4 && all_data && read_s4.lms_en;
-      readback_s5 <= found && item_s4.beat >= mark_beat_q[item_s4.read] &&
-          (item_s4.beat == last_beat || (item_s4.beat < last_beat && !has_next_s4));
       for (int row = 0; row < ROWS; row++) begin
         for (int value = 0; value < IDEALS; value++) begin
           product_s5[row][value] <= (PRODUCT_W'(high_product_s4[row][value]) <<< LOW_BITS) +
@@ -671,10 +661,8 @@ module brd_eq_ted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ted_lms_valid <= 1'b0;
-      ted_lms_readback <= 1'b0;
     end else begin
       ted_lms_valid <= valid_s5;
-      ted_lms_readback <= valid_s5 && readback_s5;
     end
   end
 
@@ -685,8 +673,6 @@ module brd_eq_ted
       ted_lms_update <= update_s5;
       ted_lms_mu <= read_s5.lms_mu;
       ted_lms_x <= item_s5.x;
-      ted_lms_read <= item_s5.read;
-      ted_lms_coef <= item_s5.coef;
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
         ted_lms_sign[sample] <= sign_s5[sample][ideal_index[sample+1][2:0]];
       end

@@ -80,6 +80,7 @@ module brd_eq_top
   logic fir_units_valid;
   brd_eq_beat_t fir_units_beat;
   logic [SAMPLES_PER_BEAT-1:0][OUT_W-1:0] fir_units_y;
+  logic [N_TAPS-1:0][COEF_W-1:0] fir_out_coef;
 
   // Loop feedback into the NCO
   logic ted_nco_valid;
@@ -101,9 +102,6 @@ module brd_eq_top
   logic [READ_ID_W-1:0] zps_out_read;
   logic signed [ANGLE_W-1:0] zps_out_phase;
   logic signed [ANGLE_W-1:0] zps_out_delta;
-  logic lms_out_valid;
-  logic [READ_ID_W-1:0] lms_out_read;
-  logic [N_TAPS-1:0][COEF_W-1:0] lms_out_coef;
 
   // Output credit
   logic nco_out_issue;
@@ -215,16 +213,14 @@ module brd_eq_top
       .fir_units_valid   (fir_units_valid),
       .fir_units_beat    (fir_units_beat),
       .fir_units_y       (fir_units_y),
+      .fir_out_coef      (fir_out_coef),
       .sync_units_valid  (sync_units_valid),
       .sync_units_mark   (sync_units_mark),
       .ted_nco_valid     (ted_nco_valid),
       .ted_nco_read      (ted_nco_read),
       .ted_nco_beat      (ted_nco_beat),
       .ted_nco_error     (ted_nco_error),
-      .lms_nco_resolved  (lms_nco_resolved),
-      .lms_out_valid     (lms_out_valid),
-      .lms_out_read      (lms_out_read),
-      .lms_out_coef      (lms_out_coef)
+      .lms_nco_resolved  (lms_nco_resolved)
   );
 
   // Zero-phase start
@@ -273,15 +269,13 @@ module brd_eq_top
       .fir_units_valid      (fir_units_valid),
       .fir_units_beat       (fir_units_beat),
       .fir_units_y          (fir_units_y),
+      .fir_out_coef         (fir_out_coef),
       .sync_units_valid     (sync_units_valid),
       .sync_units_mark      (sync_units_mark),
       .zps_out_valid        (zps_out_valid),
       .zps_out_read         (zps_out_read),
       .zps_out_phase        (zps_out_phase),
       .zps_out_delta        (zps_out_delta),
-      .lms_out_valid        (lms_out_valid),
-      .lms_out_read         (lms_out_read),
-      .lms_out_coef         (lms_out_coef),
       .nco_out_issue        (nco_out_issue),
       .out_nco_ready        (out_nco_ready),
       .out_in_release       (out_in_release),

@@ -14,8 +14,6 @@ bind brd_eq_core brd_eq_core_checker #(
     .ted_nco_read     (ted_nco_read),
     .ted_nco_beat     (ted_nco_beat),
     .lms_nco_resolved (lms_nco_resolved),
-    .lms_out_valid    (lms_out_valid),
-    .lms_out_read     (lms_out_read),
     .hold_release     (u_ted.release_hold),
     .hold_next_end    (u_ted.item_s2.end_token),
     .hold_read        (u_ted.hold_item_q.read),

@@ -19,8 +19,6 @@ module brd_eq_core_checker
     input logic         [READ_ID_W-1:0]            ted_nco_read,
     input logic         [   BEAT_W-1:0]            ted_nco_beat,
     input logic                                    lms_nco_resolved,
-    input logic                                    lms_out_valid,
-    input logic         [READ_ID_W-1:0]            lms_out_read,
     // Internal state
     input logic                                    hold_release,
     input logic                                    hold_next_end,
@@ -235,25 +233,6 @@ module brd_eq_core_checker
       mark_found |-> !mark_late_now && !mark_late_before)
   else $error("mark of slot %0d at beat %0d arrived after that beat's decisions",
               sync_units_mark.read, sync_units_mark.beat);
-
-  // One read-back for each mark found
-  logic [READ_SLOTS-1:0] readback_due_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      readback_due_q <= '0;
-    end else begin
-      if (lms_out_valid) begin
-        readback_due_q[lms_out_read] <= 1'b0;
-      end
-      if (sync_units_valid && sync_units_mark.found) begin
-        readback_due_q[sync_units_mark.read] <= 1'b1;
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) lms_out_valid |-> readback_due_q[lms_out_read])
-  else $error("coefficient read-back of slot %0d without its mark", lms_out_read);
 
   // Cover points
   cover property (@(posedge clk) disable iff (!rst_n) lms_apply);

@@ -3,11 +3,9 @@
 logic sfir_valid;
 brd_eq_beat_t sfir_beat;
 logic [7:0][OUT_W-1:0] sfir_y;
+logic [N_TAPS-1:0][COEF_W-1:0] sfir_coef;
 logic sync_valid;
 brd_eq_mark_t sync_mark;
-logic lms_valid;
-logic [READ_ID_W-1:0] lms_read;
-logic [N_TAPS-1:0][COEF_W-1:0] lms_coef;
 logic szps_valid;
 logic [READ_ID_W-1:0] szps_read;
 logic signed [ANGLE_W-1:0] szps_phase;
@@ -54,15 +52,13 @@ brd_eq_out #(
     .fir_units_valid      (sfir_valid),
     .fir_units_beat       (sfir_beat),
     .fir_units_y          (sfir_y),
+    .fir_out_coef         (sfir_coef),
     .sync_units_valid     (sync_valid),
     .sync_units_mark      (sync_mark),
     .zps_out_valid        (szps_valid),
     .zps_out_read         (szps_read),
     .zps_out_phase        (szps_phase),
     .zps_out_delta        (szps_delta),
-    .lms_out_valid        (lms_valid),
-    .lms_out_read         (lms_read),
-    .lms_out_coef         (lms_coef),
     .nco_out_issue        (issue),
     .out_nco_ready        (out_ready),
     .out_in_release       (release_valid),
@@ -103,7 +99,8 @@ typedef struct {
   logic [7:0][OUT_W-1:0] y;
   int slot;
   logic [N_TAPS-1:0][COEF_W-1:0] coef;
-  bit late_readback;
+  bit last_used;
+  int gap_after;
 } item_t;
 
 sector_t expected[$];
@@ -111,7 +108,6 @@ sector_t releasing[$];
 item_t issue_queue[$];
 item_t pipe[PIPE];
 logic [PIPE-1:0] pipe_valid;
-logic [N_TAPS-1:0][COEF_W-1:0] slot_coef[READ_SLOTS];
 logic signed [ANGLE_W-1:0] slot_phase[READ_SLOTS];
 logic signed [ANGLE_W-1:0] slot_delta[READ_SLOTS];
 bit slot_busy[READ_SLOTS];
@@ -120,16 +116,20 @@ int issue_percent = 100;
 int sectors_seen = 0;
 int found_offsets[8];
 int mark_cases[4];
-int readback_waits = 0;
+longint last_used_cycles[$];
+int full_latency_worst = 0;
+int full_latency_checked = 0;
+int issue_gap = 0;
 
 // NCO stand-in: one item a cycle while the credit allows, seen on the FIR
 // outputs PIPE cycles later. The choice is made at the falling edge, so the
-// issue sits in the same cycle as the credit it used.
+// issue sits in the same cycle as the credit it used. An item can hold the
+// next one back, as an input that goes idle after it would.
 bit have_item;
 bit take_chance;
 
 always @(negedge clk) begin
-  have_item = issue_queue.size() != 0;
+  have_item = issue_queue.size() != 0 && issue_gap == 0;
   take_chance = $urandom_range(99) < issue_percent;
 end
 
@@ -142,7 +142,11 @@ always @(posedge clk or negedge rst_n) begin
     pipe_valid <= {pipe_valid[PIPE-2:0], issue};
     for (int stage = PIPE - 1; stage > 0; stage--) pipe[stage] <= pipe[stage-1];
     if (issue) begin
-      pipe[0] <= issue_queue.pop_front();
+      pipe[0] <= issue_queue[0];
+      issue_gap <= issue_queue[0].gap_after;
+      void'(issue_queue.pop_front());
+    end else if (issue_gap > 0) begin
+      issue_gap <= issue_gap - 1;
     end
   end
 end
@@ -151,10 +155,7 @@ always_comb begin
   sfir_valid = pipe_valid[PIPE-1];
   sfir_beat = pipe[PIPE-1].beat;
   sfir_y = pipe[PIPE-1].y;
-  lms_valid = sfir_valid &&
-      (pipe[PIPE-1].late_readback ? sfir_beat.end_token : sfir_beat.first);
-  lms_read = sfir_beat.read;
-  lms_coef = pipe[PIPE-1].coef;
+  sfir_coef = pipe[PIPE-1].coef;
   szps_valid = sfir_valid && sfir_beat.first;
   szps_read = sfir_beat.read;
   szps_phase = slot_phase[pipe[PIPE-1].slot];
@@ -187,11 +188,13 @@ task automatic sector_read(input int slot, input int kind, input int offset,
   int y[];
   int found = 0, mark_beat = 0, mark_offset = 0;
   logic [PERIOD_W-1:0] period[];
+  logic [N_TAPS-1:0][COEF_W-1:0] coef[];
+  int m_d = -1;
   sector_t sector;
   item_t item;
-  // Half the reads give their read-back set with the end token, as late as
-  // the timing detector can, so a full sector's last beat must wait for it.
-  bit late_readback = $urandom_range(1);
+  // Half the full reads hold their next item back for a long time after
+  // beat m_d, as an input that goes idle after the last beat its sector needs
+  bit idle_tail = $urandom_range(1);
 
   // target_beat must see the whole mark
   if (k_target - sm_len + 1 < 0) k_target = sm_len - 1 + offset;
@@ -211,8 +214,10 @@ task automatic sector_read(input int slot, input int kind, input int offset,
 
   y = new[8 * beats_formed];
   period = new[beats_formed];
+  coef = new[beats_formed];
   foreach (y[k]) y[k] = $urandom_range(24) - 12;
   foreach (period[m]) period[m] = PERIOD_W'($urandom);
+  foreach (coef[m]) for (int tap = 0; tap < N_TAPS; tap++) coef[m][tap] = COEF_W'($urandom);
   for (int l = 0; l < sm_len; l++) begin
     int k = k_target - sm_len + 1 + l;
     energy += 40 * weight(pattern, l) * weight(pattern, l);
@@ -228,8 +233,6 @@ task automatic sector_read(input int slot, input int kind, input int offset,
   params[slot].zps_gap_log2 = 3'd2;
   params[slot].acq_beats = MODE_BEATS_W'(acq);
   params[slot].sync_beats = MODE_BEATS_W'(sync_beats);
-  slot_coef[slot] = {N_TAPS{COEF_W'($urandom)}};
-  for (int tap = 0; tap < N_TAPS; tap++) slot_coef[slot][tap] = COEF_W'($urandom);
   slot_phase[slot] = ANGLE_W'($urandom);
   slot_delta[slot] = ANGLE_W'($urandom);
 
@@ -255,7 +258,7 @@ task automatic sector_read(input int slot, input int kind, input int offset,
   sector.mark_beat = mark_beat;
   sector.mark_offset = mark_offset;
   sector.length_error = length_error;
-  sector.coef = slot_coef[slot];
+  sector.coef = '0;
   sector.phase = slot_phase[slot];
   sector.delta = slot_delta[slot];
   sector.short_read = 0;
@@ -264,10 +267,11 @@ task automatic sector_read(input int slot, input int kind, input int offset,
     int k_end = 8 * mark_beat + mark_offset;
     int n = 8 * beats_formed - 1 - k_end;
     int count;
-    int m_d = (k_end + N_BITS) / 8;
+    m_d = (k_end + N_BITS) / 8;
     if (n > N_BITS) n = N_BITS;
     if (m_d > beats_formed - 1) m_d = beats_formed - 1;
     sector.period = period[m_d];
+    sector.coef = coef[m_d];
     sector.short_read = n < N_BITS;
     count = (n + 7) / 8;
     if (count == 0) count = 1;
@@ -296,8 +300,9 @@ task automatic sector_read(input int slot, input int kind, input int offset,
     item.beat.sync_window = m >= m_s && m < m_s + sync_beats;
     for (int j = 0; j < 8; j++) item.y[j] = OUT_W'(y[8*m+j]);
     item.slot = slot;
-    item.coef = sector.coef;
-    item.late_readback = late_readback;
+    item.coef = coef[m];
+    item.last_used = m == m_d;
+    item.gap_after = (m == m_d && idle_tail && !sector.short_read) ? 200 : 0;
     issue_queue.push_back(item);
   end
   item.beat = '0;
@@ -307,14 +312,19 @@ task automatic sector_read(input int slot, input int kind, input int offset,
   item.beat.length_error = length_error;
   item.y = '0;
   item.slot = slot;
-  item.coef = sector.coef;
-  item.late_readback = late_readback;
+  item.coef = '0;
+  item.last_used = 1'b0;
+  item.gap_after = 0;
   issue_queue.push_back(item);
 endtask
 
 // Output monitor
+// Beat m_d of each found read, whose set is the read-back, is seen on the
+// FIR outputs in read order.
+localparam int FULL_LATENCY_MAX = 11;
+
 always @(posedge clk) begin
-  if (rst_n && u_out.head_valid && !m_valid) readback_waits++;
+  if (rst_n && sfir_valid && pipe[PIPE-1].last_used) last_used_cycles.push_back(cycle);
 end
 
 int beat_index = 0;
@@ -341,6 +351,17 @@ always @(posedge clk) begin
               "outcome flags %b%b%b, expected found %0d short %0d", done_found, done_short,
               done_miss, head.found, head.short_read));
         if (head.found) begin
+          longint latency;
+          latency = cycle - last_used_cycles.pop_front();
+          // With the output always ready, a full sector's last beat leaves a
+          // fixed time after beat m_d, whatever comes after that beat.
+          if (ready_percent == 100 && !head.short_read) begin
+            full_latency_checked++;
+            if (latency > full_latency_worst) full_latency_worst = int'(latency);
+            check(latency <= FULL_LATENCY_MAX, $sformatf(
+                  "last beat of a full sector %0d cycles after beat m_d (o %0d)", latency,
+                  head.mark_offset));
+          end
           check(done_period == head.period, $sformatf(
                 "period %h, expected %h", done_period, head.period));
           check(done_coef == head.coef && done_phase == head.phase &&
@@ -357,8 +378,8 @@ always @(posedge clk) begin
   end
 end
 
-// The angles arrive on the read's first beat, and the coefficient set on the
-// first beat or with the end token.
+// The angles arrive on the read's first beat, and each beat carries its own
+// coefficient set.
 
 // Release monitor
 always @(posedge clk) begin
@@ -398,8 +419,8 @@ initial begin
   $display("sectors: %0d, full %0d short %0d miss %0d, marks at offsets %p", sectors_seen,
            mark_cases[0], mark_cases[1], mark_cases[2], found_offsets);
   for (int o = 0; o < 8; o++) check(found_offsets[o] > 0, $sformatf("no mark at offset %0d", o));
-  $display("cycles in which a sector's last beat waited for its read-back set: %0d",
-           readback_waits);
-  check(readback_waits > 0, "no last beat waited for its read-back set");
+  $display("last beat of %0d full sectors with the output ready: at most %0d cycles after beat m_d",
+           full_latency_checked, full_latency_worst);
+  check(full_latency_checked > 0, "no full sector with the output ready");
   -> sync_done;
 end

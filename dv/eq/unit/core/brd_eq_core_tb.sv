@@ -47,7 +47,6 @@ module brd_eq_core_tb;
     int bits[];
     int coef_used[][N_TAPS];
     int errors_seen;
-    bit readback_seen;
   endclass
 
   typedef struct {
@@ -63,11 +62,6 @@ module brd_eq_core_tb;
     longint error;
     int read;
   } error_expect_t;
-
-  typedef struct {
-    int slot;
-    int coef[N_TAPS];
-  } readback_expect_t;
 
   typedef struct {
     int global_beat;
@@ -92,10 +86,8 @@ module brd_eq_core_tb;
   logic [READ_ID_W-1:0] ted_nco_read;
   logic [BEAT_W-1:0] ted_nco_beat;
   logic signed [TE_W-1:0] ted_nco_error;
+  logic [N_TAPS-1:0][COEF_W-1:0] fir_out_coef;
   logic lms_nco_resolved;
-  logic lms_out_valid;
-  logic [READ_ID_W-1:0] lms_out_read;
-  logic [N_TAPS-1:0][COEF_W-1:0] lms_out_coef;
 
   brd_eq_core #(
       .ADC_W (ADC_W),
@@ -113,16 +105,14 @@ module brd_eq_core_tb;
       .fir_units_valid   (fir_units_valid),
       .fir_units_beat    (fir_units_beat),
       .fir_units_y       (fir_units_y),
+      .fir_out_coef      (fir_out_coef),
       .sync_units_valid  (sync_units_valid),
       .sync_units_mark   (sync_units_mark),
       .ted_nco_valid     (ted_nco_valid),
       .ted_nco_read      (ted_nco_read),
       .ted_nco_beat      (ted_nco_beat),
       .ted_nco_error     (ted_nco_error),
-      .lms_nco_resolved  (lms_nco_resolved),
-      .lms_out_valid     (lms_out_valid),
-      .lms_out_read      (lms_out_read),
-      .lms_out_coef      (lms_out_coef)
+      .lms_nco_resolved  (lms_nco_resolved)
   );
 
   // Bench state
@@ -140,14 +130,12 @@ module brd_eq_core_tb;
   read_c slot_read[READ_SLOTS];
   beat_expect_t beat_expect[$];
   error_expect_t error_expect[$];
-  readback_expect_t readback_expect[$];
   longint resolved_cycle[int];
   longint enter_cycle[int];
   int resolved_count;
   int global_count;
   int errors_checked;
   int beats_checked;
-  int readbacks_checked;
   int updates_applied;
   int loads_taken;
   int decisions_checked;
@@ -318,14 +306,6 @@ module brd_eq_core_tb;
       end
     end
     error_expect.push_back('{slot: read.slot, beat: beat, error: error, read: read.index});
-
-    // Read-back of the set used by beat m_d, known once its next item is
-    if (read.found && (beat == last_beat || (beat < last_beat && !has_next))) begin
-      readback_expect_t expected;
-      expected.slot = read.slot;
-      for (int tap = 0; tap < N_TAPS; tap++) expected.coef[tap] = read.coef_used[beat][tap];
-      readback_expect.push_back(expected);
-    end
   endfunction
 
   // Updates of beats up to g - D_L, in order
@@ -518,10 +498,10 @@ module brd_eq_core_tb;
                          expected.beat));
         end else if (!expected.end_token) begin
           for (int tap = 0; tap < N_TAPS; tap++) begin
-            if ($signed(u_core.fir_ted_coef[tap]) != read.coef_used[expected.beat][tap]) begin
+            if ($signed(fir_out_coef[tap]) != read.coef_used[expected.beat][tap]) begin
               fail($sformatf("read %0d beat %0d used tap %0d = %0d, the rules give %0d",
                              expected.read, expected.beat, tap,
-                             $signed(u_core.fir_ted_coef[tap]),
+                             $signed(fir_out_coef[tap]),
                              read.coef_used[expected.beat][tap]));
             end
           end
@@ -604,29 +584,6 @@ module brd_eq_core_tb;
           latency = int'(cycle - enter_cycle[read.first_global+expected.beat]);
           if (latency > latency_error_max) latency_error_max = latency;
         end
-      end
-    end
-  end
-
-  // Read-back sets
-  always @(posedge clk) begin
-    if (rst_n && lms_out_valid) begin
-      if (readback_expect.size() == 0) begin
-        fail("coefficient read-back without a read that found its mark");
-      end else begin
-        readback_expect_t expected;
-        expected = readback_expect.pop_front();
-        if (lms_out_read != READ_ID_W'(expected.slot)) begin
-          fail($sformatf("read-back of slot %0d where slot %0d was due", lms_out_read,
-                         expected.slot));
-        end
-        for (int tap = 0; tap < N_TAPS; tap++) begin
-          if ($signed(lms_out_coef[tap]) != expected.coef[tap]) begin
-            fail($sformatf("read-back tap %0d = %0d, beat m_d used %0d", tap,
-                           $signed(lms_out_coef[tap]), expected.coef[tap]));
-          end
-        end
-        readbacks_checked++;
       end
     end
   end
@@ -723,7 +680,6 @@ module brd_eq_core_tb;
     repeat (RESET_CYCLES) @(posedge clk);
     beat_expect.delete();
     error_expect.delete();
-    readback_expect.delete();
     mark_due.delete();
     mark_pending.delete();
     pending.delete();
@@ -769,23 +725,22 @@ module brd_eq_core_tb;
       issue_end(read);
     end
     interp_fir_valid <= 1'b0;
-    while (error_expect.size() > 0 || beat_expect.size() > 0 || readback_expect.size() > 0) begin
+    while (error_expect.size() > 0 || beat_expect.size() > 0) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
   endtask
 
   task automatic finish_run();
-    if (beat_expect.size() != 0 || error_expect.size() != 0 || readback_expect.size() != 0) begin
-      fail($sformatf("%0d beats, %0d errors and %0d read-backs still due", beat_expect.size(),
-                     error_expect.size(), readback_expect.size()));
+    if (beat_expect.size() != 0 || error_expect.size() != 0) begin
+      fail($sformatf("%0d beats and %0d errors still due", beat_expect.size(),
+                     error_expect.size()));
     end
     if (resolved_count != global_count) begin
       fail($sformatf("%0d resolutions for %0d formed beats", resolved_count, global_count));
     end
-    $display("%0d reads, %0d beats, %0d errors and %0d read-backs checked, %0d updates, %0d loads",
-             reads_total, beats_checked, errors_checked, readbacks_checked, updates_applied,
-             loads_taken);
+    $display("%0d reads, %0d beats with their coefficient sets and %0d errors checked, %0d updates, %0d loads",
+             reads_total, beats_checked, errors_checked, updates_applied, loads_taken);
     $display("%0d DATA beats with a timing error, %0d regular preamble beats, %0d decisions checked",
              data_beats, regular_beats, decisions_checked);
     $display("%0d clamped taps and %0d refused common updates", taps_clamped, pair_refused);
