@@ -9,5 +9,15 @@ bind brd_eq_regs brd_eq_regs_checker u_brd_eq_regs_checker (
     .apb_pready          (apb_pready),
     .apb_pslverr         (apb_pslverr),
     .regs_in_load_pending(regs_in_load_pending),
-    .in_regs_load_taken  (in_regs_load_taken)
+    .in_regs_load_taken  (in_regs_load_taken),
+    .in_regs_length_error(in_regs_length_error),
+    .out_regs_done       (out_regs_done),
+    .out_regs_found      (out_regs_found),
+    .out_regs_short      (out_regs_short),
+    .out_regs_miss       (out_regs_miss),
+    .counter_clear       (counter_clear),
+    .read_count          (read_count),
+    .sync_miss_count     (sync_miss_count),
+    .short_read_count    (short_read_count),
+    .length_error_count  (length_error_count)
 );
