@@ -146,13 +146,13 @@ brd_eq_core holds the three units that work on interpolated beats. brd_eq_fir fo
                     ^   │
                     │   └──> brd_eq_ted ──> ted_nco (one timing error a beat)
                     │          ^    │
-      coefficients  │   sync_units  └──> brd_eq_lms ──> lms_nco_resolved, lms_out
+      coefficients  │   sync_units  └──> brd_eq_lms ──> lms_nco_resolved
                     └────────────────────────┘
 
 FIR
 ~~~
 
-Each beat is multiplied with the coefficient set that brd_eq_lms offers in the cycle the beat enters, so the set a beat uses is fixed at its first stage. A window keeps the last N_TAPS - 1 samples of the read and is emptied at the read's first beat, which gives x(k) = 0 for k < 0 without waiting for the previous read's end token. The same window unit (brd_eq_window) serves the LMS.
+Each beat is multiplied with the coefficient set that brd_eq_lms offers in the cycle the beat enters, so the set a beat uses is fixed at its first stage. The set travels with the beat and leaves beside y on ``fir_out_coef``, from which brd_eq_out keeps the read-back. A window keeps the last N_TAPS - 1 samples of the read and is emptied at the read's first beat, which gives x(k) = 0 for k < 0 without waiting for the previous read's end token. The same window unit (brd_eq_window) serves the LMS.
 
 Stage 1 forms the 8 N_TAPS products of 10-bit coefficients and 10-bit samples. Each output sample then sums its products in a tree with one add a stage. The rounding constant 2^(FIR_SHIFT - 1) joins the tree as one more operand, and the operands are padded with zeros to a power of two, so every level halves them. The last stage adds the final pair, shifts by FIR_SHIFT and saturates. The FIR therefore takes 1 + ceil(log2(N_TAPS + 1)) cycles: 5 at the default and at N_TAPS of 7 to 14, 4 at N_TAPS = 6. End tokens pass with ``fir_units_valid`` high and y undefined.
 
@@ -213,8 +213,6 @@ The head is applied as soon as the FIR has taken beat h + D_L - 1, the last beat
 
 A COEF_LOAD is taken when the first formed beat of a read that has one enters the FIR. The beat uses the loaded set at once, the accumulators take it, and the queue is emptied. The updates of earlier beats still in the LMS pipeline are dropped as they arrive, until the update of the loading beat itself comes through. An end token with no formed beat and a load leaves its set in a carry register, and the next first beat takes it unless its own read loads. The load flag and set of each slot, its own COEF values or the carried ones, are prepared a cycle ahead, so only the select by read lies in front of the multipliers. A slot's registers must therefore hold still in the cycle before its read's first beat enters the FIR. The front gives many cycles more than that, and the bound checker asserts it.
 
-For each read that found its mark, stage 5 of the timing detector flags beat m_d: beat m_f + N_BITS / 8, or the read's last beat when that comes first. The coefficient set that the beat used travels with it from the FIR, and the LMS gives it on ``lms_out``.
-
 Loop and LMS timing
 ~~~~~~~~~~~~~~~~~~~
 
@@ -236,9 +234,9 @@ The update of beat h is in the accumulators 22 cycles after beat h + 1 entered t
 Verification of the core
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit testbench (dv/eq/unit/core) drives brd_eq_core with reads of its own plan and computes every expected value by the equalization rules: the FIR with its rounding and saturation, FDTS/DF decisions by search over the eight paths, the timing errors of each mode, the LMS updates with the held tap, the common update of the neighbours and the clamps, the loads with their dropped updates and the carry of an empty read, and the read-back set. It plays the mark search itself, with a found mark 1 to 8 cycles after ``fir_units_valid`` of beat m_f, and the NCO, which issues beat g only after the resolution of beat g - D_L. Sectors are capped at 128 bits, so that one run holds many mark, data and drain sections. Plusargs set the number of reads, idle and stall rates, the front latency, the share of loads and of loads at the edge of the range, and a reset in mid-traffic.
+The unit testbench (dv/eq/unit/core) drives brd_eq_core with reads of its own plan and computes every expected value by the equalization rules: the FIR with its rounding and saturation, FDTS/DF decisions by search over the eight paths, the timing errors of each mode, the LMS updates with the held tap, the common update of the neighbours and the clamps, and the loads with their dropped updates and the carry of an empty read. It plays the mark search itself, with a found mark 1 to 8 cycles after ``fir_units_valid`` of beat m_f, and the NCO, which issues beat g only after the resolution of beat g - D_L. Sectors are capped at 128 bits, so that one run holds many mark, data and drain sections. Plusargs set the number of reads, idle and stall rates, the front latency, the share of loads and of loads at the edge of the range, and a reset in mid-traffic.
 
-It compares y, the coefficient set of every beat, every decision of a DATA beat, every timing error with its read and beat, and every read-back set. The checker brd_eq_core_checker is bound in and asserts the beat order of the errors, the held tap and the neighbours' difference, consecutive global numbers, steady slot registers before a first beat, that no update of beat g - D_L or earlier is in flight when beat g enters, that the queue never overflows and that every mark arrives before its beat's decisions.
+It compares y and the coefficient set of every beat, every decision of a DATA beat, and every timing error with its read and beat. The checker brd_eq_core_checker is bound in and asserts the beat order of the errors, the held tap and the neighbours' difference, consecutive global numbers, steady slot registers before a first beat, that no update of beat g - D_L or earlier is in flight when beat g enters, that the queue never overflows and that every mark arrives before its beat's decisions.
 
 Zero-phase start (brd_eq_zps)
 -----------------------------
@@ -286,16 +284,16 @@ Sector end. The N_BITS/8-th output beat carries tlast and closes the sector. Whe
 
 Queue and credit. The FIFO holds 64 entries and a registered head that drives m_axis, which a push into an empty queue reaches directly. The reset also masks ``m_axis_tvalid`` and ``out_nco_ready``, because a flop that powers up at 1 while the reset is already low keeps its value until the first clock edge. Every beat and end token the NCO issues gives at most one output beat, the beat at a sector end included, because it is charged to the end token. The unit keeps one count of the beats and tokens issued and not yet retired, the pending beat and the beats queued. A token or beat that leaves the delay line without forming a new output beat retires its credit, and so does every beat taken from m_axis. ``out_nco_ready`` is a flop set when that count for the next cycle is below 64, so the queue never overflows, and in steady state about 20 beats are in flight from the NCO to the queue, well within the depth at one beat a cycle.
 
-Latency. A data beat leaves the FIR, passes the 8 delay stages, the push stage and the queue head, and is on m_axis 10 cycles after it was on ``fir_units_valid`` when the output is never held (one beat later at o = 7).
+Latency. A data beat leaves the FIR, passes the 8 delay stages, the push stage and the queue head, and is on m_axis 10 cycles after it was on ``fir_units_valid`` when the output is never held. At o = 7 the sector's last beat takes one cycle more, through the pending register, and every other beat waits there for the next FIR beat of its read. Apart from these and the last beat of a short read, which waits for the end token, no beat waits for later input. So with the input idle after the beats that a full sector needs, its last beat still leaves 10 or 11 cycles after beat m_d.
 
-Read-back and release. The coefficients from ``lms_out_*`` and phase and delta from ``zps_out_*`` are kept by read slot, and so is the period of each beat from m_f to m_f + N_BITS/8, so the last one written is T(m_d). They go to ``out_regs_*`` with ``out_regs_done`` in the cycle the sector's last beat is taken. The coefficient set of beat m_d leaves the timing detector only once the next item of the read has reached it, which can be a few cycles after the sector's last beat reaches the queue head. The last beat of a found sector is therefore held back from m_axis until its slot's set has arrived, so the registers never show the set of an older read in the same slot. With the input idle just after the beats that a full sector needs, this wait lasts until the read's next input beat. A complete sector can be taken while its read is still being drained, so the slot is released (``out_in_release``) only once the last beat is taken and the end token has left the delay line.
+Read-back and release. Each FIR beat carries the coefficient set it used and its period along the delay line. Both are kept by read slot from every beat that forms or starts an output beat, which is every beat from m_f up to m_f + N_BITS/8 or the read's last, so the last ones written are those of beat m_d. Phase and delta from ``zps_out_*`` are kept by slot as well, and they arrive before beat M_J is issued, long before the mark. All of them are in place before the sector's last beat is queued, and they go to ``out_regs_*`` with ``out_regs_done`` in the cycle that beat is taken. A slot is written again only by a later read, after its release, so the registers never show the values of an older read in the same slot. A complete sector can be taken while its read is still being drained, so the slot is released (``out_in_release``) only once the last beat is taken and the end token has left the delay line.
 
 Registers (brd_eq_regs)
 -----------------------
 
-The register unit follows the detector's. The read data and PSLVERR of an access are formed in its setup cycle from the addressed register and the write data merged under the strobes, and held in two flops without reset that load in every cycle outside an access phase, so an access that meets a reset is answered from the reset state. A write lands at the edge that ends its access phase if the response accepted it. The live words feed ``regs_in_params`` directly, and brd_eq_in samples them at a read's first beat. A COEF_LOAD sets the pending flag, and ``in_regs_load_taken`` clears it unless a new load is written in the same cycle. The outcome of a read, and the length error pulse of brd_eq_in, are registered once and the counters take them in the following cycle, so a CLEAR keeps exactly the reads counted in its own cycle. COEF_LIVE, FINAL_T and ZPS_PHASE load at the edge that ends the cycle of the done.
+The register unit follows the detector's. The read data and PSLVERR of an access are formed in its setup cycle from the addressed register and the write data merged under the strobes, and held in two flops without reset that load in every cycle outside an access phase, so an access that meets a reset is answered from the reset state. A write lands at the edge that ends its access phase if the response accepted it. The live words feed ``regs_in_params`` directly, and brd_eq_in samples them at a read's first beat. A COEF_LOAD sets the pending flag, and ``in_regs_load_taken`` clears it unless a new load is written in the same cycle. The outcome of a read, and the length error pulse of brd_eq_in, are registered once and the counters take them in the following cycle, so a CLEAR keeps exactly the reads counted in its own cycle. The bound checker asserts that every counter moves only by the events of two cycles before, or in a CLEAR to those of the cycle before. COEF_LIVE, FINAL_T and ZPS_PHASE load at the edge that ends the cycle of the done.
 
 Verification of these units
 ---------------------------
 
-The unit testbench (dv/eq/unit/back) checks them against its own implementation of the rules: the CORDIC on the eight compass points and on random windows of every width and gap, with the latency; the mark at every offset, full and short sectors, reads that end in the mark's beat, misses by threshold and by an early end, with back-pressure and idles and the read-back values; and every register with its legal and illegal words, strobes, the load, CLEAR and the counter timing.
+The unit testbench (dv/eq/unit/back) checks them against its own implementation of the rules: the CORDIC on the eight compass points and on random windows of every width and gap, with the latency; the mark at every offset, full and short sectors, reads that end in the mark's beat, misses by threshold and by an early end, with back-pressure and idles and the read-back values; a coefficient set of its own on every beat, so that the read-back must be that of beat m_d; the last beat of a full sector at most 11 cycles after beat m_d with the output ready, also when the next item of the read follows 200 cycles later; and every register with its legal and illegal words, strobes, the load, CLEAR and the counter timing.
