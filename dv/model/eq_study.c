@@ -151,14 +151,15 @@ static void front_free(front_t *front) {
   free(front->ideal_out);
 }
 
-static void write_read(const setup_t *setup, front_t *front, const uint8_t *data, double t,
-                       brd_rng_t *rng) {
+static void write_read(const setup_t *setup, int chain, front_t *front, const uint8_t *data,
+                       double t, brd_rng_t *rng) {
   const options_t *options = setup->options;
 
   brd_eq_channel_default(&front->channel, &setup->cfg, t, options->snr_db);
   front->channel.pw50 = options->pw50;
   front->channel.data = data;
   front->channel.preamble_bits = options->preamble_bits;
+  front->channel.noise_only = chain == CHAIN_IDEAL;
   if (brd_eq_channel_run(&front->channel, rng, &front->written) != 0) fail("channel failed");
 }
 
@@ -390,8 +391,8 @@ static void train_detector(setup_t *setup, int chain) {
     const uint8_t *written;
 
     brd_rng_seed(&rng, options->seed, STREAM_TRAIN + (uint64_t)read);
-    write_read(setup, &front, NULL, 1.0 + options->offset_max / 100.0 * (2.0 * brd_rng_uniform(&rng) - 1.0),
-               &rng);
+    write_read(setup, chain, &front, NULL,
+               1.0 + options->offset_max / 100.0 * (2.0 * brd_rng_uniform(&rng) - 1.0), &rng);
     y = front_samples(setup, chain, &front, &rng);
     samples[read] = NULL;
     data[read] = NULL;
@@ -506,7 +507,7 @@ static void *fer_worker(void *argument) {
         bits[i] = (uint8_t)((sector.word[i / BRD_DET_BITS_PER_SYMBOL] >> (i % BRD_DET_BITS_PER_SYMBOL)) & 1);
     }
     t = 1.0 + options->offset_max / 100.0 * (2.0 * brd_rng_uniform(&rng) - 1.0);
-    write_read(setup, &front, options->task == TASK_FER ? bits : NULL, t, &rng);
+    write_read(setup, options->chain, &front, options->task == TASK_FER ? bits : NULL, t, &rng);
     y = front_samples(setup, options->chain, &front, &rng);
     if (!y) {
       outcome->failed = 1;
@@ -572,7 +573,7 @@ static void *wordlength_worker(void *argument) {
     if (index < 0) break;
 
     brd_rng_seed(&rng, options->seed, STREAM_READ + (uint64_t)index);
-    write_read(setup, &front, NULL,
+    write_read(setup, CHAIN_FIXED, &front, NULL,
                1.0 + options->offset_max / 100.0 * (2.0 * brd_rng_uniform(&rng) - 1.0), &rng);
     equalize(setup, &front, BRD_EQ_FIXED, 0, &front.read);
     equalize(setup, &front, BRD_EQ_FLOAT, 1, &front.reference);

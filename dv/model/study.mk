@@ -5,7 +5,7 @@
 STUDY_MODEL_DIR ?= dv/model
 STUDY_BUILD_DIR ?= $(or $(BUILD_DIR),build)/study
 STUDY_CC ?= gcc
-STUDY_CFLAGS ?= -std=c11 -O2 -Wall -Wextra -Wpedantic
+STUDY_CFLAGS ?= -std=c11 -O3 -Wall -Wextra -Wpedantic
 STUDY_LDLIBS ?= -lm -lpthread
 
 # Channel code needs exact rounding, as in the model's own build

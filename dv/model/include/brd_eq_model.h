@@ -211,6 +211,7 @@ typedef struct {
   int step_sample;      /* ADC sample of a timing step, 0 for none */
   double step_phase;    /* jump of the sampling time there, in bit periods */
   double step_t;        /* period ratio from there on, 0 keeps t */
+  int noise_only;       /* 1 draws the ADC noise but leaves the samples at zero */
 } brd_eq_channel_t;
 
 typedef struct {

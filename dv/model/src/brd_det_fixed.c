@@ -32,20 +32,27 @@ static int better(const metric_rule_t *rule, int64_t a, int64_t b) {
 /* Branch metric */
 static int sample_at(const int16_t *samples, int k) { return k < 0 ? 0 : samples[k]; }
 
-int brd_det_branch_metric(const brd_det_cfg_t *cfg, const brd_det_params_t *params,
-                          const int16_t *samples, int k, int p) {
-  int c = p >> 2;
+static int64_t filtered(const brd_det_params_t *params, const int16_t *samples, int k, int c) {
   int64_t f = 0;
-  int64_t d;
-  int64_t metric;
   int i;
 
   for (i = 0; i < BRD_DET_TAPS; i++) f += (int64_t)params->coef[c][i] * sample_at(samples, k - i);
-  d = f - params->mean[p];
+  return f;
+}
+
+static int metric_of(const brd_det_cfg_t *cfg, const brd_det_params_t *params, int64_t f, int p) {
+  int64_t d = f - params->mean[p];
+  int64_t metric;
+
   if (d < 0) d = -d;
   if (d > cfg->dmax) d = cfg->dmax;
-  metric = ((d * d) >> cfg->bm_shift) + params->bias[c];
+  metric = ((d * d) >> cfg->bm_shift) + params->bias[p >> 2];
   return metric > cfg->bm_max ? cfg->bm_max : (int)metric;
+}
+
+int brd_det_branch_metric(const brd_det_cfg_t *cfg, const brd_det_params_t *params,
+                          const int16_t *samples, int k, int p) {
+  return metric_of(cfg, params, filtered(params, samples, k, p >> 2), p);
 }
 
 int brd_det_reliability(const brd_det_params_t *params, int64_t d) {
@@ -153,9 +160,13 @@ int brd_det_detect_fixed_metrics(const brd_det_cfg_t *cfg, const brd_det_params_
     free(stored);
     return -1;
   }
+  /* The four patterns of a set share its filter output */
   for (k = 0; k < n_samples; k++) {
-    for (p = 0; p < BRD_DET_PATTERNS; p++)
-      metric[k * BRD_DET_PATTERNS + p] = brd_det_branch_metric(cfg, params, samples, k, p);
+    int64_t f = 0;
+    for (p = 0; p < BRD_DET_PATTERNS; p++) {
+      if (p % 4 == 0) f = filtered(params, samples, k, p >> 2);
+      metric[k * BRD_DET_PATTERNS + p] = metric_of(cfg, params, f, p);
+    }
   }
 
   window_count = (n_samples + length - 1) / length;

@@ -73,23 +73,80 @@ double brd_eq_jitter_sigma(const brd_eq_channel_t *channel) {
   return sqrt(channel->jitter_share * brd_eq_noise_power(channel) / (0.5 * energy));
 }
 
-/* Read-back level at time t in bit periods, before the gain */
-static double readback(const brd_eq_channel_t *channel, const uint8_t *bits, const double *jitter,
-                       int n, double t) {
+/* Transitions of the written bits, with the count before each bit for a window lookup */
+typedef struct {
+  int *before;      /* transitions ahead of bit b, for b up to n */
+  double *position;  /* bit index of each transition */
+  double *sign;
+  double *jitter;
+} transitions_t;
+
+static void transitions_free(transitions_t *list) {
+  free(list->before);
+  free(list->position);
+  free(list->sign);
+  free(list->jitter);
+}
+
+static int transitions_find(const uint8_t *bits, const double *jitter, int n, transitions_t *list) {
+  int count = 0;
+  int i;
+
+  list->before = (int *)malloc((size_t)(n + 1) * sizeof(int));
+  list->position = (double *)malloc((size_t)(n + 1) * sizeof(double));
+  list->sign = (double *)malloc((size_t)(n + 1) * sizeof(double));
+  list->jitter = (double *)malloc((size_t)(n + 1) * sizeof(double));
+  if (!list->before || !list->position || !list->sign || !list->jitter) {
+    transitions_free(list);
+    return -1;
+  }
+  for (i = 0; i < n; i++) {
+    int before = i == 0 ? 0 : bits[i - 1];
+
+    list->before[i] = count;
+    if (bits[i] == before) continue;
+    list->position[count] = (double)i;
+    list->sign[count] = bits[i] ? 1.0 : -1.0;
+    list->jitter[count] = jitter[i];
+    count++;
+  }
+  list->before[n] = count;
+  return 0;
+}
+
+/* Transitions in reach of time t, from low up to high in the list, and the level ahead of them */
+static double reach(const uint8_t *bits, const transitions_t *list, int n, double t, int *low,
+                    int *high) {
   int centre = (int)floor(t);
   int first = centre - REACH_BITS;
   int last = centre + REACH_BITS;
-  double level;
-  int i;
 
   if (first < 0) first = 0;
   if (last > n - 1) last = n - 1;
-  level = first == 0 ? -1.0 : (bits[first - 1] ? 1.0 : -1.0);
-  for (i = first; i <= last; i++) {
-    int before = i == 0 ? 0 : bits[i - 1];
-    if (bits[i] == before) continue;
-    level += (bits[i] ? 1.0 : -1.0) * step(channel->pw50, t - (double)i - jitter[i]);
+
+  /* Past the reach of the last bit the level holds, rather than reading beyond the bits */
+  if (first > last) {
+    *low = 0;
+    *high = 0;
+    return bits[n - 1] ? 1.0 : -1.0;
   }
+  *low = list->before[first];
+  *high = list->before[last + 1];
+  return first == 0 ? -1.0 : (bits[first - 1] ? 1.0 : -1.0);
+}
+
+/* Read-back level at time t in bit periods, before the gain. The terms are added in bit
+   order and with the same rounding as a sum over every bit in reach, skipping the bits
+   without a transition. */
+static double readback(const brd_eq_channel_t *channel, const uint8_t *bits,
+                       const transitions_t *list, int n, double t) {
+  int low;
+  int high;
+  double level = reach(bits, list, n, t, &low, &high);
+  int j;
+
+  for (j = low; j < high; j++)
+    level += list->sign[j] * step(channel->pw50, t - list->position[j] - list->jitter[j]);
   return level;
 }
 
@@ -101,6 +158,94 @@ static int16_t convert(const brd_eq_channel_t *channel, double value) {
   if (rounded < low) rounded = low;
   if (rounded > high) rounded = high;
   return (int16_t)rounded;
+}
+
+/* A faster read-back sum from a table of the step, a cubic Hermite piece for each 1/128 of a
+   bit, built from the exact step and slope at the knots. Its error is at most h^4/384 times
+   the largest fourth derivative, (2/pi) (2/PW50)^4 4.67, about 3e-11 a term at PW50 = 2. */
+#define TABLE_STEPS 128
+#define TABLE_REACH (REACH_BITS + 4)
+#define ROUND_GUARD 1e-4
+
+typedef struct {
+  int used;
+  double origin;
+  int pieces;
+  double (*piece)[4];
+} step_table_t;
+
+static void step_table_free(step_table_t *table) { free(table->piece); }
+
+static int step_table_build(const brd_eq_channel_t *channel, step_table_t *table) {
+  double h = 1.0 / TABLE_STEPS;
+  double c = 2.0 / channel->pw50;
+  double term_bound = pow(h, 4) / 384.0 * (2.0 / PI) * pow(c, 4) * 4.67;
+  double right;
+  double right_slope;
+  int i;
+
+  memset(table, 0, sizeof(*table));
+  if ((2 * REACH_BITS + 1) * term_bound * channel->gain > ROUND_GUARD / 16.0) return 0;
+  table->origin = -(double)TABLE_REACH;
+  table->pieces = 2 * TABLE_REACH * TABLE_STEPS;
+  table->piece = (double(*)[4])malloc((size_t)table->pieces * sizeof(*table->piece));
+  if (!table->piece) return -1;
+  right = step(channel->pw50, table->origin);
+  right_slope = h * slope(channel->pw50, table->origin);
+  for (i = 0; i < table->pieces; i++) {
+    double u = table->origin + (double)(i + 1) * h;
+    double left = right;
+    double left_slope = right_slope;
+    double rise;
+
+    right = step(channel->pw50, u);
+    right_slope = h * slope(channel->pw50, u);
+    rise = right - left;
+    table->piece[i][0] = left;
+    table->piece[i][1] = left_slope;
+    table->piece[i][2] = 3.0 * rise - 2.0 * left_slope - right_slope;
+    table->piece[i][3] = left_slope + right_slope - 2.0 * rise;
+  }
+  table->used = 1;
+  return 0;
+}
+
+/* Level from the table, or NAN when a term lies outside it */
+static double readback_fast(const step_table_t *table, const uint8_t *bits,
+                            const transitions_t *list, int n, double t) {
+  int low;
+  int high;
+  double level = reach(bits, list, n, t, &low, &high);
+  int j;
+
+  for (j = low; j < high; j++) {
+    double x = (t - list->position[j] - list->jitter[j] - table->origin) * TABLE_STEPS;
+    const double *piece;
+    double s;
+    int i;
+
+    if (!(x >= 0.0 && x < (double)table->pieces)) return NAN;
+    i = (int)x;
+    s = x - (double)i;
+    piece = table->piece[i];
+    level += list->sign[j] * (piece[0] + s * (piece[1] + s * (piece[2] + s * piece[3])));
+  }
+  return level;
+}
+
+/* ADC code of a read-back level plus noise. The table sum is well within ROUND_GUARD of the
+   exact one, so it decides the code unless the value lies within ROUND_GUARD of a rounding
+   step, and there the exact sum decides. The codes are those of the exact sum. */
+static int16_t sample_code(const brd_eq_channel_t *channel, const step_table_t *table,
+                           const uint8_t *bits, const transitions_t *list, int n, double t,
+                           double noise) {
+  double level = table->used ? readback_fast(table, bits, list, n, t) : NAN;
+  double value = channel->gain * level + noise;
+  double above = value + 0.5 - floor(value + 0.5);
+
+  if (isnan(level) || above < ROUND_GUARD || above > 1.0 - ROUND_GUARD)
+    value = channel->gain * readback(channel, bits, list, n, t) + noise;
+  return convert(channel, value);
 }
 
 /* Written bits of the default format */
@@ -145,6 +290,8 @@ int brd_eq_channel_run(const brd_eq_channel_t *channel, brd_rng_t *rng,
   double white_sigma = brd_eq_white_sigma(channel);
   double jitter_sigma = brd_eq_jitter_sigma(channel);
   double *jitter;
+  transitions_t list;
+  step_table_t table;
   double start;
   int n_samples;
   int k;
@@ -170,17 +317,27 @@ int brd_eq_channel_run(const brd_eq_channel_t *channel, brd_rng_t *rng,
   if (channel->truncate_beats > 0 && channel->truncate_beats < out->adc_beats)
     out->adc_beats = channel->truncate_beats;
   out->adc = (int16_t *)calloc((size_t)out->adc_beats * 8 + 1, sizeof(int16_t));
-  if (!out->adc) {
+  if (!out->adc || transitions_find(out->bits, jitter, written, &list) != 0) {
     free(jitter);
+    return -1;
+  }
+  free(jitter);
+  memset(&table, 0, sizeof(table));
+  if (!channel->noise_only && step_table_build(channel, &table) != 0) {
+    transitions_free(&list);
     return -1;
   }
   out->phase = start;
   for (k = 0; k < 8 * out->adc_beats; k++) {
-    double t = brd_eq_channel_time(channel, start, (double)k);
-    double value = channel->gain * readback(channel, out->bits, jitter, written, t);
-    out->adc[k] = convert(channel, value + white_sigma * brd_rng_gauss(rng));
+    double noise = white_sigma * brd_rng_gauss(rng);
+
+    /* The ideal front end takes only the bits, but its stream must move on as for a read */
+    if (channel->noise_only) continue;
+    out->adc[k] = sample_code(channel, &table, out->bits, &list, written,
+                              brd_eq_channel_time(channel, start, (double)k), noise);
   }
-  free(jitter);
+  step_table_free(&table);
+  transitions_free(&list);
   return 0;
 }
 
@@ -190,15 +347,26 @@ void brd_eq_ideal_samples(const brd_eq_channel_t *channel, const uint8_t *bits, 
   double white_sigma = brd_eq_white_sigma(channel);
   double jitter_sigma = brd_eq_jitter_sigma(channel);
   double *jitter = (double *)calloc((size_t)n, sizeof(double));
+  transitions_t list;
+  step_table_t table;
   int k;
 
   if (!jitter) return;
   for (k = 0; k < n; k++) jitter[k] = jitter_sigma * brd_rng_gauss(rng);
-  for (k = 0; k < n; k++) {
-    double value = channel->gain * readback(channel, bits, jitter, n, (double)k + 0.5);
-    samples[k] = (double)convert(channel, value + white_sigma * brd_rng_gauss(rng));
+  if (transitions_find(bits, jitter, n, &list) != 0) {
+    free(jitter);
+    return;
   }
   free(jitter);
+  if (step_table_build(channel, &table) != 0) {
+    transitions_free(&list);
+    return;
+  }
+  for (k = 0; k < n; k++)
+    samples[k] = (double)sample_code(channel, &table, bits, &list, n, (double)k + 0.5,
+                                     white_sigma * brd_rng_gauss(rng));
+  step_table_free(&table);
+  transitions_free(&list);
 }
 
 double brd_eq_ideal_value(const int *target, const uint8_t *bits, int k) {
