@@ -194,9 +194,11 @@ task automatic test_decision_state();
 endtask
 
 // Offsets of -0.2%, 0 and +0.2%, then T at both ends of its range and past
-// them
+// them, and FREQ_INIT inside each span between those points with the
+// channel at that period
 task automatic test_offsets();
   real periods[3];
+  int freqs[3];
   start_run(10, 15);
   load_mmse();
   periods = '{0.998, 1.0, 1.002};
@@ -209,6 +211,12 @@ task automatic test_offsets();
   apb_write(REG_FREQ_INIT, 32'(FREQ_MAX));
   send_channel("highest", period_channel(1.0625));
   send_channel("above_highest", period_channel(1.07));
+  freqs = '{1000000, 1047000, 1080000};
+  foreach (freqs[i]) begin
+    wait_queue_started();
+    apb_write(REG_FREQ_INIT, 32'(freqs[i]));
+    send_channel("between", period_channel(real'(freqs[i]) / 1048576.0));
+  end
   wait_queue_started();
   apb_write(REG_FREQ_INIT, RESET_FREQ_INIT);
   send_channel("nominal", period_channel(1.0));
@@ -285,7 +293,9 @@ task automatic test_mark_positions(input bit end_reads);
 endtask
 
 // Reads back to back, the next one taken while the pipeline holds the last
-// one, and the output held for a while in the middle
+// one, and the output held for a while in the middle. At the end six reads
+// of a few beats meet a held output, so that a first beat waits for a free
+// parameter slot.
 task automatic test_back_to_back();
   brd_eq_tb_read read;
   int count;
@@ -304,6 +314,13 @@ task automatic test_back_to_back();
       watchdog_paused = 1'b0;
     end
   end
+  wait_done();
+  watchdog_paused = 1'b1;
+  sink_mode = SINK_HOLD;
+  for (int i = 0; i < 6; i++) send_channel("few_beats", cut_channel(3));
+  repeat (300) @(posedge clk);
+  sink_mode = SINK_RANDOM;
+  watchdog_paused = 1'b0;
   finish_test();
 endtask
 
