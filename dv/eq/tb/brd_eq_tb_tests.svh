@@ -17,6 +17,7 @@ localparam int ALIGN_TRIES = 4;
 localparam int LATENCY_MAX = 64;
 localparam real PERF_SHARE_MIN = 0.99;
 localparam int IDLE_GAP = 400;
+localparam int LENGTH_LIMIT = 40;
 
 function automatic channel_t cut_channel(input int beats);
   channel_t channel;
@@ -324,22 +325,37 @@ task automatic test_back_to_back();
   finish_test();
 endtask
 
-// Writes a CTRL word so that its access phase falls in the cycle in which
-// the held first beat of a read is offered, and tells whether the beat was
+// Starts an APB access and releases the held first beat of a read so that
+// the beat is offered 'offset' cycles after the setup cycle of the access
+// (negative when the setup comes after it), and tells whether the beat was
 // taken in that cycle
-task automatic ctrl_at_first_beat(input brd_eq_tb_read read, input logic [31:0] word,
-                                  input logic [11:0] address, output bit aligned);
+task automatic access_at_first_beat(input brd_eq_tb_read read, input int offset, input bit write,
+                                    input logic [11:0] address, input logic [31:0] word,
+                                    output bit aligned);
   logic [31:0] unused_rdata;
   logic unused_error;
   brd_eq_tb_sector sector;
   @(posedge clk);
   fork
-    apb_access(1'b1, address, word, 4'hF, unused_rdata, unused_error);
-    release_hold(read);
+    begin
+      repeat (offset < 1 ? 1 - offset : 0) @(posedge clk);
+      apb_access(write, address, word, 4'hF, unused_rdata, unused_error);
+    end
+    begin
+      repeat (offset > 1 ? offset - 1 : 0) @(posedge clk);
+      release_hold(read);
+    end
   join
   wait_started(read);
   sector = sector_of(read);
-  aligned = sector != null && sector.first_cycle == apb_cycle;
+  aligned = sector != null && sector.first_cycle == apb_cycle - 1 + offset;
+endtask
+
+// Writes a register so that its access phase falls in the cycle in which
+// the held first beat of a read is offered
+task automatic ctrl_at_first_beat(input brd_eq_tb_read read, input logic [31:0] word,
+                                  input logic [11:0] address, output bit aligned);
+  access_at_first_beat(read, 1, 1'b1, address, word, aligned);
 endtask
 
 // COEF_LOAD in mid-traffic, in the cycle of a first beat, while one is
@@ -727,6 +743,10 @@ task automatic test_perf();
   finish_test();
 endtask
 
+task automatic wait_held(input brd_eq_tb_read read);
+  while (!(source_current == read.index && source_beat == read.hold_beat)) @(posedge clk);
+endtask
+
 // Holds the input of a read before its beat 'beat' for 'gap' cycles. It
 // returns at once when the driver has already passed that beat.
 task automatic idle_before(input brd_eq_tb_read read, input int beat, input int gap);
@@ -738,7 +758,7 @@ task automatic idle_before(input brd_eq_tb_read read, input int beat, input int 
   read.released = 1'b0;
   read.hold_beat = beat;
   watchdog_limit += gap;
-  while (!(source_current == read.index && source_beat == beat)) @(posedge clk);
+  wait_held(read);
   repeat (gap) @(posedge clk);
   release_hold(read);
   $display("cycle %0d: %s resumes at beat %0d after %0d idle cycles", cycle, read.describe(), beat,
@@ -783,8 +803,8 @@ task automatic send_with_idles(input string kind_name, input channel_t channel,
 endtask
 
 // Output always ready and the input idle for long gaps right after the
-// input beats that a data beat needs, so that every data beat is timed
-// from its own input beat, without the next beats of the read behind it
+// input beats that a data beat needs, so that data beats are timed with no
+// later input behind them
 task automatic test_idle_latency();
   brd_eq_tb_read read;
   channel_t channel;
@@ -829,6 +849,338 @@ task automatic test_idle_latency();
   finish_test();
 endtask
 
+// Takes output beats until the last beat of the first sector of a read is
+// offered, and holds that beat. From here the test drives tready itself,
+// between edges, so that it can follow tvalid of the same cycle.
+task automatic hold_last_beat(input brd_eq_tb_read read, output brd_eq_tb_sector sector);
+  sink_mode = SINK_MANUAL;
+  watchdog_paused = 1'b1;
+  forever begin
+    @(posedge clk);
+    #1;
+    sector = sector_of(read);
+    if (sector != null && started.size() != 0 && started[0] == sector.index &&
+        out_beat == sector.out_beats - 1 && m_axis_tvalid === 1'b1)
+      break;
+    m_axis_tready = 1'b1;
+  end
+  m_axis_tready = 1'b0;
+endtask
+
+// Lets the held last beat go in the cycle after the next edge and starts an
+// APB access whose setup cycle is 'delta' cycles after that one (-1 or
+// more). offset gives the setup cycle as it was seen, counted from the
+// cycle the beat left.
+task automatic access_after_output(input brd_eq_tb_sector sector, input int delta, input bit write,
+                                   input logic [11:0] address, input logic [31:0] word,
+                                   output logic [31:0] rdata, output longint offset);
+  logic unused_error;
+  @(posedge clk);
+  fork
+    begin
+      repeat (delta < 0 ? 1 : 0) @(posedge clk);
+      #1 m_axis_tready = 1'b1;
+      @(posedge clk);
+      #1 m_axis_tready = 1'b0;
+    end
+    begin
+      repeat (delta > 0 ? delta : 0) @(posedge clk);
+      apb_access(write, address, word, 4'hF, rdata, unused_error);
+    end
+  join
+  #1 offset = apb_cycle - 1 - sector.last_out_cycle;
+  m_axis_tready = 1'b1;
+  sink_mode = SINK_READY;
+  watchdog_paused = 1'b0;
+endtask
+
+// Releases the held input beat of a read, which is offered in the cycle
+// after the next edge, and starts an APB access whose setup cycle is
+// 'delta' cycles after that one (-1 or more). offset gives the setup cycle
+// as it was seen, counted from the cycle the read's last beat was taken.
+task automatic access_after_input(input brd_eq_tb_read read, input int delta, input bit write,
+                                  input logic [11:0] address, input logic [31:0] word,
+                                  output logic [31:0] rdata, output longint offset);
+  logic unused_error;
+  @(posedge clk);
+  fork
+    release_hold(read);
+    begin
+      repeat (delta + 1) @(posedge clk);
+      apb_access(write, address, word, 4'hF, rdata, unused_error);
+    end
+  join
+  wait_input_done(read);
+  #1 offset = apb_cycle - 1 - read.last_in_cycle;
+endtask
+
+// One read whose counting event meets an APB access at a set distance:
+// the last output beat of its sector, or for a read closed at
+// READ_BEATS_MAX its closing input beat. The model checks the read data at
+// the setup cycle and the counters after a CLEAR. The access is repeated
+// with new reads until its read has the outcome given and the access met
+// its cycle, and met tells whether one did.
+task automatic access_at_count(input string kind_name, input channel_t channel, input bit at_input,
+                               input bit tlast, input outcome_t outcome, input int delta,
+                               input bit write, input logic [11:0] address,
+                               input logic [31:0] word, output bit met);
+  brd_eq_tb_read read;
+  brd_eq_tb_sector sector;
+  logic [31:0] rdata;
+  longint offset;
+  met = 1'b0;
+  for (int attempt = 0; attempt < ALIGN_TRIES && !met; attempt++) begin
+    make_read(kind_name, channel, read, tlast);
+    if (at_input) read.hold_beat = read.beats - 1;
+    send(read);
+    if (at_input) begin
+      wait_held(read);
+      access_after_input(read, delta, write, address, word, rdata, offset);
+    end else begin
+      hold_last_beat(read, sector);
+      access_after_output(sector, delta, write, address, word, rdata, offset);
+    end
+    sector = sector_of(read);
+    met = offset == delta && sector.kind() == outcome;
+    if (write)
+      $display("%s %s: write 0x%08h to 0x%03h with its setup %0d cycles after the counted beat",
+               kind_name, sector.kind().name(), word, address, offset);
+    else
+      $display("%s %s: read of 0x%03h with its setup %0d cycles after the counted beat gave 0x%08h",
+               kind_name, sector.kind().name(), address, offset, rdata);
+    wait_done(write);
+  end
+  if (!met) $display("%s: no %s at offset %0d", kind_name, outcome.name(), delta);
+endtask
+
+// A sync miss leaves the output in the cycle in which the closing input
+// beat of a read cut at READ_BEATS_MAX is taken, so both are counted in the
+// next cycle, which is the access cycle of a CLEAR. Tells whether the three
+// met, retrying with new reads.
+function automatic bit counts_met(input brd_eq_tb_sector miss, input brd_eq_tb_read cut);
+  return miss.last_out_cycle >= 0 && miss.last_out_cycle == cut.last_in_cycle &&
+      clear_cycle == miss.last_out_cycle + 1;
+endfunction
+
+task automatic two_counts_at_clear(input channel_t miss_channel, input channel_t closing_channel,
+                                   output bit met);
+  brd_eq_tb_read miss;
+  brd_eq_tb_read cut;
+  brd_eq_tb_sector sector;
+  logic [31:0] unused_rdata;
+  logic unused_error;
+  met = 1'b0;
+  for (int attempt = 0; attempt < ALIGN_TRIES && !met; attempt++) begin
+    make_read("two_counts_miss", miss_channel, miss);
+    make_read("two_counts_cut", closing_channel, cut, 1'b0);
+    cut.hold_beat = cut.beats - 1;
+    send(miss);
+    send(cut);
+    hold_last_beat(miss, sector);
+    wait_held(cut);
+    @(posedge clk);
+    fork
+      release_hold(cut);
+      begin
+        @(posedge clk);
+        #1 m_axis_tready = 1'b1;
+        @(posedge clk);
+        #1 m_axis_tready = 1'b0;
+      end
+      begin
+        @(posedge clk);
+        apb_access(1'b1, REG_CTRL, CTRL_CLEAR, 4'hF, unused_rdata, unused_error);
+      end
+    join
+    #1 m_axis_tready = 1'b1;
+    sink_mode = SINK_READY;
+    watchdog_paused = 1'b0;
+    met = counts_met(sector, cut);
+    $display("miss out in cycle %0d, cut read closed in cycle %0d, CLEAR in cycle %0d",
+             sector.last_out_cycle, cut.last_in_cycle, clear_cycle);
+    wait_done();
+  end
+endtask
+
+// Each counter read with its setup from one cycle before to six after the
+// beat whose acceptance counts a read, and CLEAR with its access phase in
+// the cycle before, the cycle of and the cycle after the count. The sync
+// misses are a read with no formed beat, one that ends in its ZPS beats
+// and one with no mark whose sector leaves while its input goes on. The
+// read that finds its mark near its end also reads the read-back registers
+// around its last beat, with a new coefficient set loaded.
+task automatic test_counter_timing();
+  localparam int KINDS = 6;
+  localparam int SHORT_KIND = 3;
+  localparam int LENGTH_KIND = 5;
+  string names[KINDS];
+  outcome_t outcomes[KINDS];
+  channel_t channels[KINDS];
+  logic [11:0] counters[KINDS];
+  logic [11:0] readback[3];
+  int coef[];
+  int missing;
+  bit met;
+  bit at_input;
+  start_run(0, 0);
+  sink_mode = SINK_READY;
+  mmse_coefficients(coef);
+  load_coefficients(coef);
+
+  names = '{"no_formed_beat", "miss_early", "miss_window", "short", "full", "length_error"};
+  outcomes = '{OUTCOME_NO_FORMED_BEAT, OUTCOME_MISS_EARLY_END, OUTCOME_MISS_SYNC_BEATS,
+               OUTCOME_SHORT, OUTCOME_FULL, OUTCOME_LENGTH_ERROR};
+  counters = '{REG_SYNC_MISS_COUNT, REG_SYNC_MISS_COUNT, REG_SYNC_MISS_COUNT, REG_SHORT_READ_COUNT,
+               REG_READ_COUNT, REG_LENGTH_ERROR_COUNT};
+  channels[0] = cut_channel(1);
+  channels[1] = cut_channel(20);
+  channels[2] = cut_channel(PROBE_BEATS + 120);
+  channels[2].mark = 0;
+  channels[SHORT_KIND] = cut_channel(MARK_END_BEATS + 6);
+  channels[SHORT_KIND].gate = 0;
+  channels[4] = default_channel();
+  channels[LENGTH_KIND] = cut_channel(LENGTH_LIMIT);
+  readback = '{REG_FINAL_T, REG_ZPS_PHASE, coef_live_address(MAIN_TAP + 1)};
+  missing = 0;
+  for (int kind = 0; kind < KINDS; kind++) begin
+    at_input = kind == LENGTH_KIND;
+    if (at_input) apb_write(REG_READ_BEATS_MAX, 32'(LENGTH_LIMIT));
+    for (int delta = -1; delta <= 6; delta++) begin
+      access_at_count(names[kind], channels[kind], at_input, !at_input, outcomes[kind], delta,
+                      1'b0, counters[kind], '0, met);
+      if (!met) missing++;
+    end
+    for (int delta = -1; delta <= 1; delta++) begin
+      access_at_count(names[kind], channels[kind], at_input, !at_input, outcomes[kind], delta,
+                      1'b1, REG_CTRL, CTRL_CLEAR, met);
+      if (!met) missing++;
+    end
+    if (kind == SHORT_KIND) begin
+      foreach (readback[r]) begin
+        for (int delta = -1; delta <= 2; delta++) begin
+          coef[MAIN_TAP+1] += delta + 2;
+          load_coefficients(coef);
+          access_at_count(names[kind], channels[kind], 1'b0, 1'b1, outcomes[kind], delta, 1'b0,
+                          readback[r], '0, met);
+          if (!met) missing++;
+        end
+      end
+    end
+  end
+  two_counts_at_clear(channels[0], channels[LENGTH_KIND], met);
+  if (!met) missing++;
+  if (missing != 0) test_fail($sformatf("%0d accesses missed their cycle or outcome", missing));
+  apb_write(REG_READ_BEATS_MAX, 32'(READ_BEATS_RESET));
+  finish_test();
+endtask
+
+// Sends a read held at its first beat and makes an APB access meet that
+// beat at the offset given, as in access_at_first_beat
+task automatic held_read_access(input string kind_name, input int offset, input bit write,
+                                input logic [11:0] address, input logic [31:0] word);
+  brd_eq_tb_read held;
+  bit aligned;
+  aligned = 1'b0;
+  for (int attempt = 0; attempt < ALIGN_TRIES && !aligned; attempt++) begin
+    wait_done(1'b0);
+    make_read(kind_name, cut_channel(PROBE_BEATS + 40), held);
+    held.hold_beat = 0;
+    send(held);
+    access_at_first_beat(held, offset, write, address, word, aligned);
+    $display("%s: %s of 0x%03h with its setup in cycle %0d, first beat in cycle %0d", kind_name,
+             write ? "write" : "read", address, apb_cycle - 1, held.first_cycle);
+  end
+  if (!aligned) test_fail($sformatf("%s: no access met the first beat at offset %0d", kind_name, offset));
+endtask
+
+// Requests that meet a first beat. Every register that a read samples is
+// written with its access phase in the cycle before the first beat, which
+// steers that read, and in the cycle of it, which steers the next one.
+// Then COEF_LOAD in the cycle before a first beat, COEF_LOAD in the cycle
+// of a first beat while one is pending, a shadow write in the cycle a read
+// takes a load, and STATUS read around a first and a last input beat.
+task automatic test_first_beat();
+  logic [11:0] addresses[$];
+  logic [31:0] values[$];
+  logic [31:0] old_value;
+  logic [31:0] value;
+  int coef[];
+  bit met;
+  channel_t channel;
+  logic unused_error;
+  start_run(0, 10);
+  load_mmse();
+  mmse_coefficients(coef);
+
+  addresses = '{REG_FREQ_INIT, REG_LOOP_GAIN, REG_TARGET, REG_ZPS, REG_MODE, REG_SYNC_PATTERN,
+                REG_SYNC_CTRL, REG_LMS, REG_READ_BEATS_MAX};
+  values = '{32'(1048576 + 1500), loop_gain_word(7, 9, 9, 13),
+             target_word(TARGET0_RESET + 1, 2 * TARGET0_RESET - 2, TARGET0_RESET),
+             zps_word(6, 4, 10), mode_word(30, 40), WRITTEN_MARK ^ 32'hFFFF_0000,
+             sync_ctrl_word(30, SYNC_THRESH_PER_TARGET0 * TARGET0_RESET * 30 / 32),
+             lms_word(1'b1, 8), 32'(PROBE_BEATS)};
+  foreach (addresses[i]) begin
+    for (int offset_cycles = 1; offset_cycles <= 2; offset_cycles++) begin
+      wait_done(1'b0);
+      old_value = model_register(addresses[i]);
+      held_read_access($sformatf("register_%0d", offset_cycles), offset_cycles, 1'b1, addresses[i],
+                       values[i]);
+      send_channel("next", cut_channel(PROBE_BEATS + 40));
+      wait_queue_started();
+      apb_write(addresses[i], old_value);
+    end
+  end
+
+  // COEF_LOAD one cycle before a first beat, which takes it
+  coef[MAIN_TAP+1] += 4;
+  for (int i = 0; i < CFG_N_TAPS; i++) apb_write(coef_address(i), 32'(coef[i]) & 32'h3FF);
+  held_read_access("load_before", 2, 1'b1, REG_CTRL, CTRL_COEF_LOAD);
+  apb_read(REG_STATUS, value);
+  send_channel("after_load", cut_channel(PROBE_BEATS + 40));
+
+  // A pending load goes to the read, and a second COEF_LOAD in the cycle of
+  // its first beat to the next one, with the shadow written in between
+  wait_done(1'b0);
+  coef[MAIN_TAP+2] -= 3;
+  load_coefficients(coef);
+  held_read_access("pending_load", 1, 1'b1, REG_CTRL, CTRL_COEF_LOAD);
+  coef[MAIN_TAP-2] += 3;
+  for (int i = 0; i < CFG_N_TAPS; i++) apb_write(coef_address(i), 32'(coef[i]) & 32'h3FF);
+  send_channel("second_load", cut_channel(PROBE_BEATS + 40));
+
+  // A shadow write in the cycle a read takes a load reaches only the next
+  // load
+  wait_done(1'b0);
+  coef[MAIN_TAP+1] -= 5;
+  load_coefficients(coef);
+  held_read_access("shadow_write", 1, 1'b1, coef_address(MAIN_TAP + 1),
+                   32'(coef[MAIN_TAP+1] + 7) & 32'h3FF);
+  apb_write(REG_CTRL, CTRL_COEF_LOAD);
+  send_channel("shadow_load", cut_channel(PROBE_BEATS + 40));
+
+  // STATUS with its setup in the cycle after a COEF_LOAD, around a first
+  // beat that takes a load, and around the last input beat of a read
+  wait_done(1'b0);
+  @(posedge clk);
+  apb_access(1'b1, REG_CTRL, CTRL_COEF_LOAD, 4'hF, value, unused_error);
+  apb_access(1'b0, REG_STATUS, '0, 4'h0, value, unused_error);
+  if (value[0] !== 1'b1) test_fail("COEF_LOAD not pending in the cycle after its access");
+  send_channel("takes_load", cut_channel(PROBE_BEATS + 40));
+  for (int offset_cycles = -1; offset_cycles <= 1; offset_cycles++) begin
+    wait_done(1'b0);
+    apb_write(REG_CTRL, CTRL_COEF_LOAD);
+    held_read_access("status_first", offset_cycles, 1'b0, REG_STATUS, '0);
+  end
+  channel = cut_channel(MARK_END_BEATS + 6);
+  channel.gate = 0;
+  for (int delta = -1; delta <= 1; delta++) begin
+    access_at_count("status_last", channel, 1'b1, 1'b1, OUTCOME_SHORT, delta, 1'b0, REG_STATUS, '0,
+                    met);
+    if (!met) test_fail($sformatf("no STATUS read %0d cycles after the last input beat", delta));
+  end
+  finish_test();
+endtask
+
 task automatic run_test();
   case (test_name)
     "random": test_random();
@@ -847,6 +1199,8 @@ task automatic run_test();
     "reset_mid": test_reset_mid();
     "perf": test_perf();
     "idle_latency": test_idle_latency();
+    "counter_timing": test_counter_timing();
+    "first_beat": test_first_beat();
     default: test_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

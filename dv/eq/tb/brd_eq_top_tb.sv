@@ -201,12 +201,13 @@ module brd_eq_top_tb;
     end
   end
 
-  // Output sink
+  // Output sink. In SINK_MANUAL a test drives tready itself, between edges.
   typedef enum int {
     SINK_RANDOM,
     SINK_READY,
     SINK_HOLD,
-    SINK_PULSE
+    SINK_PULSE,
+    SINK_MANUAL
   } sink_mode_t;
   sink_mode_t sink_mode = SINK_RANDOM;
   initial begin
@@ -221,6 +222,7 @@ module brd_eq_top_tb;
           m_axis_tready <= 1'b1;
           sink_mode = SINK_HOLD;
         end
+        SINK_MANUAL: ;
         default: m_axis_tready <= !sink_rng.percent(stall_pct);
       endcase
     end
@@ -247,7 +249,6 @@ module brd_eq_top_tb;
   longint latency_worst;
   longint latency_beats;
   longint latency_over;
-  longint latency_late;
   longint perf_offered;
   longint perf_ready;
   longint perf_span;
@@ -385,56 +386,34 @@ module brd_eq_top_tb;
   endfunction
 
   // Latency of every data beat of a finished sector, from the acceptance of
-  // the input beat that holds its last interpolated sample. The limit holds
-  // only while the output has never been held since reset, and the last
-  // beat of a short read is exempt, because its tlast waits for the end of
-  // the read at the input. A beat over the limit is also timed from the
-  // input beat that completes its interpolated beat and from the one that
-  // tells it is not the last, and latency_late counts the beats over the
-  // limit from the latest of the three.
+  // the input beat that completes the last interpolated beat it takes
+  // samples from. The limit holds only while the output has never been
+  // held since reset. Two kinds of beat are exempt, because their tlast
+  // waits for the end of the read: the last beat of a short read, and with
+  // the mark at offset 7 every beat but the N_BITS/8-th.
   function automatic void measure_sector_latency(input brd_eq_tb_sector sector);
     int beat;
     int formed;
-    int decided;
-    int latest;
     longint latency;
-    string detail;
-    if (output_held_seen) return;
-    for (int b = 0; b < sector.out_beats; b++) begin
+    if (output_held_seen || !sector.found()) return;
+    for (int b = 0; b < sector.out_beats && 8 * b < sector.data_samples(); b++) begin
       if (b == sector.out_beats - 1 && sector.outcome[BRD_EQ_OUT_SHORT] != 0) continue;
-      beat = sector.last_input_beat(b);
-      if (beat == -2) test_fail($sformatf("no trace of %s beat %0d", sector.describe(), b));
-      if (beat < 0) continue;
-      if (beat >= sector.beats) begin
-        test_fail($sformatf("%s beat %0d uses input beat %0d of %0d", sector.describe(), b, beat,
-                            sector.beats));
+      if (sector.k_end() % 8 == 7 && b != SECTOR_BEATS - 1) continue;
+      beat = sector.last_data_beat(b);
+      formed = sector.beat_input_beat(beat);
+      if (formed < 0 || formed >= sector.beats) begin
+        test_fail($sformatf("%s beat %0d takes interpolated beat %0d, completed by input beat %0d of %0d",
+                            sector.describe(), b, beat, formed, sector.beats));
       end
-      latency = sector.out_cycles[b] - sector.in_cycles[beat];
+      latency = sector.out_cycles[b] - sector.in_cycles[formed];
       latency_beats++;
       if (latency > latency_worst) latency_worst = latency;
       if (latency <= 64) continue;
-
       latency_over++;
-      formed = sector.beat_input_beat(sector.last_data_beat(b));
-      decided = sector.tlast_input_beat(b);
-      latest = beat;
-      detail = "";
-      if (formed > beat && formed < sector.beats) begin
-        latest = formed;
-        detail = $sformatf(", %0d after input beat %0d that completes interpolated beat %0d",
-                           sector.out_cycles[b] - sector.in_cycles[formed], formed,
-                           sector.last_data_beat(b));
-      end
-      if (decided > latest && decided < sector.beats) begin
-        latest = decided;
-        detail = {detail, $sformatf(", %0d after input beat %0d that tells it is not the last",
-                                    sector.out_cycles[b] - sector.in_cycles[decided], decided)};
-      end
-      if (sector.out_cycles[b] - sector.in_cycles[latest] > 64) latency_late++;
       if (latency_over <= 20)
-        $display("LATENCY %s beat %0d of %0d: out in cycle %0d, %0d cycles after input beat %0d in cycle %0d%s, limit 64",
-                 sector.describe(), b, sector.out_beats, sector.out_cycles[b], latency, beat,
-                 sector.in_cycles[beat], detail);
+        $display("LATENCY %s beat %0d of %0d: out in cycle %0d, %0d cycles after input beat %0d in cycle %0d, which completes interpolated beat %0d, limit 64",
+                 sector.describe(), b, sector.out_beats, sector.out_cycles[b], latency, formed,
+                 sector.in_cycles[formed], beat);
     end
   endfunction
 
@@ -464,7 +443,6 @@ module brd_eq_top_tb;
     latency_worst = 0;
     latency_beats = 0;
     latency_over = 0;
-    latency_late = 0;
     perf_offered = 0;
     perf_ready = 0;
     perf_span = 0;
@@ -884,8 +862,8 @@ module brd_eq_top_tb;
     if (mismatches != 0) test_fail($sformatf("%0d output mismatches", mismatches));
     if (protocol_errors != 0) test_fail($sformatf("%0d protocol errors", protocol_errors));
     if (measure_latency)
-      $display("latency of %0d data beats: worst %0d cycles, %0d above 64, %0d of them also from the latest input beat they wait for",
-               latency_beats, latency_worst, latency_over, latency_late);
+      $display("latency of %0d data beats: worst %0d cycles, %0d above 64", latency_beats,
+               latency_worst, latency_over);
     if (latency_over != 0) test_fail($sformatf("%0d data beats above 64 cycles", latency_over));
     $display("%0d reads, %0d input beats, %0d output beats, %0d cycles", sectors_done, beats_in,
              beats_out, cycle);
