@@ -93,7 +93,7 @@ $(call write_key,$(UNIT_DIR)/build.key,$(UNIT_KEY))
 endif
 
 .PHONY: help mutants wordlength fer tools-check lint elab tables-check model sim sim-build sim-run sim-cov unit unit-build \
-  unit-run synth equiv test ci run-items summary clean
+  unit-run synth equiv test ci run-items summary ci-times clean
 
 help:
 	echo "make tools-check     every tool of the flow on PATH, with its version"
@@ -105,7 +105,8 @@ help:
 	echo "make sim-cov CFG=default TEST=name SEED=n [PLUSARGS=...]   coverage build"
 	echo "make unit TB=top FLIST=list.f SEED=n [PLUSARGS=...]"
 	echo "make test            every check, unit and top-level test, in parallel"
-	echo "make ci              lint, elab, coverage and test"
+	echo "make ci              lint, elab, coverage, proofs and test, with the wall time of each stage"
+	echo "make ci-times        item times of a make ci log into .ci/item_times.txt, for the start order"
 	echo "make synth           synthesis of the default build at the slow corner"
 	echo "make equiv           synthesis, then equivalence of the netlist with the RTL"
 	echo "make synth-report    figures of the last synthesis"
@@ -267,25 +268,40 @@ fer:
 	python3 scripts/fer.py
 
 # Test runner
-# Every check becomes an item file (label, command, known flag, time limit)
-# under build/test/items. A second make runs them in parallel, the longest
-# items and the builds first, and the summary counts the results. The unit
+# Every check becomes an item file under build/test/items: its label, command,
+# known flag, time limit, stage and the items it waits for. scripts/ci_order.py
+# ranks the items by the longest chain of expected time that each one starts,
+# with the times of ITEM_TIMES, and a second make runs them in that order. The
+# summary counts the results and gives the wall time of each stage. The unit
 # benches of the coverage merge also run in Verilator in make test. make ci
-# leaves those items out, because its coverage item builds and runs the same
+# leaves those items out, because its coverage items build and run the same
 # benches in the same folders, and it leaves out the detector's Verilator
 # unit runs that coverage makes.
 TEST_DIR := $(BUILD_DIR)/test
 ITEM_DIR := $(TEST_DIR)/items
-RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory
+ITEM_TIMES ?= .ci/item_times.txt
+# Verilator builds compile on HEAVY_ITEM_JOBS cores each, and only
+# HEAVY_LANES of them run at once, because a compile job of a decoder build
+# takes up to 1 GB
+HEAVY_LANES ?= 3
+HEAVY_ITEM_JOBS ?= 4
+# The items run in makes of their own, without the jobserver, but with the
+# variables of the command line
+RUN_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory $(MAKEOVERRIDES)
 
 test: ITEM_GROUPS := checks
 ci: ITEM_GROUPS := static checks
 
 define write_items
-item() { printf '%s\n%s\n%s\n%s\n' "$$2" "$$3" "$$4" "$$5" > $(ITEM_DIR)/$$1.item; }; \
+item_stage() { \
+  case $$1 in 0[012]-*) echo builds;; 03-*|5*) echo coverage;; 2*) echo unit tests;; 3[01]-*) echo top tests;; \
+    39-*|4*) echo mutants;; 6*) echo proofs;; *) echo static checks;; esac; \
+}; \
+item() { printf '%s\n' "$$2" "$$3" "$$4" "$$5" "$$(item_stage $$1)" "$$6" > $(ITEM_DIR)/$$1.item; }; \
 clean_list() { sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $$//' -e '/^$$/d' "$$1"; }; \
 run_limit=$$(( $(TEST_TIMEOUT) + 60 )); \
 build_limit=$$(( $(BUILD_TIMEOUT) + 60 )); \
+verilator_limit=$$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
 if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 09-tools "tools-check" "$(RUN_MAKE) tools-check" "" 60; \
   item 10-lint "lint" "$(RUN_MAKE) lint" "" $$build_limit; \
@@ -294,7 +310,24 @@ if [[ " $(ITEM_GROUPS) " == *" static "* ]]; then \
   item 15-det-elab "detector elab" "$(RUN_MAKE) det-elab" "" $$build_limit; \
   item 16-eq-lint "equalizer lint" "$(RUN_MAKE) eq-lint" "" $$build_limit; \
   item 17-eq-elab "equalizer elab" "$(RUN_MAKE) eq-elab" "" $$build_limit; \
-  item 50-coverage "coverage" "$(RUN_MAKE) coverage" "" $$(( 4 * $$build_limit )); \
+  if $(RUN_MAKE) coverage-list > $(TEST_DIR)/coverage-list.log 2>&1; then \
+    item 50-coverage-list "coverage run list" "cat $(TEST_DIR)/coverage-list.log" "" 10; \
+    for bench in $(COVERAGE_BENCH_NAMES); do \
+      item 03-covbuild-$$bench "coverage build $$bench" \
+        "$(RUN_MAKE) coverage-bench COVERAGE_BENCH=$$bench JOBS=$(HEAVY_ITEM_JOBS)" "" $$verilator_limit; \
+    done; \
+    number=0; runs=""; \
+    while read -r kind first second seed plusargs; do \
+      number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
+      $(coverage_bench_of); \
+      item 51-cov-$$tag "coverage $$kind $$first $$second $$seed$${plusargs:+ $$plusargs}" \
+        "$(RUN_MAKE) coverage-line LINE=$$number" "" $$run_limit 03-covbuild-$$bench; \
+      runs="$$runs 51-cov-$$tag"; \
+    done < $(COVERAGE_ROOT)/runs.list; \
+    item 59-coverage-report "coverage report" "$(RUN_MAKE) coverage-report" "" $$build_limit "$$runs"; \
+  else \
+    item 50-coverage-list "coverage run list" "cat $(TEST_DIR)/coverage-list.log; exit 1" "" 10; \
+  fi; \
   $(foreach name,$(FORMAL_NAMES),item 60-formal-$(name) "formal $(name)" "$(RUN_MAKE) formal-$(name)" "" \
     $$(( $(call formal_limit,$(name)) + 120 )); \
     item 61-formal-cover-$(name) "formal $(name) cover" "$(RUN_MAKE) formal-cover-$(name)" "" \
@@ -315,7 +348,7 @@ if [ -f $(TOP_TESTS) ]; then \
     known=""; \
     if [ -n "$$known_lines" ] && grep -qxF "$$cfg $$test $$seed$${plusargs:+ $$plusargs}" <<< "$$known_lines"; then known=known; fi; \
     item 30-top-$$tag "top $$cfg $$test $$seed$${plusargs:+ $$plusargs}" \
-      "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" "$$known" $$run_limit; \
+      "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" "$$known" $$run_limit 00-build-$$cfg; \
     cfgs="$$cfgs $$cfg"; \
   done < <(clean_list $(TOP_TESTS)); \
 else \
@@ -326,9 +359,18 @@ if [ -n "$$known_lines" ]; then \
   while read -r cfg test seed plusargs; do \
     number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
     if [ "$$cfg $$test" = "equalizer mutant" ]; then continue; fi; \
+    if [[ $$test == *.f ]]; then \
+      if cat $(wildcard $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS) $(EQ_UNIT_TESTS) $(EQ_TOP_TESTS)) /dev/null | \
+        clean_list - | grep -qxF "$$cfg $$test $$seed$${plusargs:+ $$plusargs}"; then continue; fi; \
+      build=$$cfg-$$(basename $$test .f); \
+      item 01-build-unit-$$build "build unit $$cfg $$test" "$(RUN_MAKE) unit-build TB=$$cfg FLIST=$$test" "" $$build_limit; \
+      item 22-known-$$tag "unit $$cfg $$(basename $$test .f) $$seed$${plusargs:+ $$plusargs}" \
+        "$(RUN_MAKE) unit-run TB=$$cfg FLIST=$$test SEED=$$seed PLUSARGS='$$plusargs'" known $$run_limit 01-build-unit-$$build; \
+      continue; \
+    fi; \
     if [ -f $(TOP_TESTS) ] && clean_list $(TOP_TESTS) | grep -qxF "$$cfg $$test $$seed$${plusargs:+ $$plusargs}"; then continue; fi; \
     item 31-known-$$tag "top $$cfg $$test $$seed$${plusargs:+ $$plusargs}" \
-      "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" known $$run_limit; \
+      "$(RUN_MAKE) sim-run CFG=$$cfg TEST=$$test SEED=$$seed PLUSARGS='$$plusargs'" known $$run_limit 00-build-$$cfg; \
     cfgs="$$cfgs $$cfg"; \
   done <<< "$$known_lines"; \
 fi; \
@@ -343,21 +385,26 @@ for unit_list in $(UNIT_TESTS) $(DET_UNIT_TESTS) $(DET_TOP_TESTS) $(EQ_UNIT_TEST
   fi; \
   while read -r bench list seed plusargs; do \
     number=$$((number + 1)); tag=$$(printf '%03d' $$number); \
-    item 01-build-unit-$$bench-$$(basename $$list .f) "build unit $$bench $$list" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
+    build=$$bench-$$(basename $$list .f); \
+    known=""; \
+    if [ -n "$$known_lines" ] && grep -qxF "$$bench $$list $$seed$${plusargs:+ $$plusargs}" <<< "$$known_lines"; then known=known; fi; \
+    item 01-build-unit-$$build "build unit $$bench $$list" "$(RUN_MAKE) unit-build TB=$$bench FLIST=$$list" "" $$build_limit; \
     item 20-unit-$$tag "unit $$bench $$(basename $$list .f) $$seed$${plusargs:+ $$plusargs}" \
-      "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+      "$(RUN_MAKE) unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "$$known" $$run_limit 01-build-unit-$$build; \
     if [[ " $(ITEM_GROUPS) " != *" static "* && " $(COVERAGE_UNIT_LISTS) " == *" $$list "* ]]; then \
-      item 02-build-vunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
-        "$(RUN_MAKE) coverage-unit-build TB=$$bench FLIST=$$list" "" $$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
+      item 02-build-vunit-$$build "Verilator build unit $$bench $$list" \
+        "$(RUN_MAKE) coverage-unit-build TB=$$bench FLIST=$$list JOBS=$(HEAVY_ITEM_JOBS)" "" $$verilator_limit; \
       item 21-vunit-$$tag "Verilator unit $$bench $$seed$${plusargs:+ $$plusargs}" \
-        "$(RUN_MAKE) coverage-unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+        "$(RUN_MAKE) coverage-unit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "$$known" $$run_limit \
+        02-build-vunit-$$build; \
     fi; \
     if [[ " $(DET_VERILATOR_LISTS) " == *" $$list "* && \
           ( " $(ITEM_GROUPS) " != *" static "* || " $(DET_COVERAGE_FLISTS) " != *" $$list "* ) ]]; then \
-      item 02-build-dvunit-$$bench-$$(basename $$list .f) "Verilator build unit $$bench $$list" \
-        "$(RUN_MAKE) det-vunit-build TB=$$bench FLIST=$$list" "" $$(( $(COVERAGE_BUILD_TIMEOUT) + 60 )); \
+      item 02-build-dvunit-$$build "Verilator build unit $$bench $$list" \
+        "$(RUN_MAKE) det-vunit-build TB=$$bench FLIST=$$list JOBS=$(HEAVY_ITEM_JOBS)" "" $$verilator_limit; \
       item 21-dvunit-$$tag "Verilator unit $$bench $$(basename $$list .f) $$seed$${plusargs:+ $$plusargs}" \
-        "$(RUN_MAKE) det-vunit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "" $$run_limit; \
+        "$(RUN_MAKE) det-vunit-run TB=$$bench FLIST=$$list SEED=$$seed PLUSARGS='$$plusargs'" "$$known" $$run_limit \
+        02-build-dvunit-$$build; \
     fi; \
   done < <(clean_list $$unit_list); \
 done; \
@@ -395,29 +442,28 @@ else \
 fi
 endef
 
+# A missing times file only leaves the items ranked by their stage
 test ci:
 	rm -rf $(TEST_DIR)
 	mkdir -p $(ITEM_DIR)
+	date +%s > $(TEST_DIR)/start
 	$(write_items)
+	[ -f $(ITEM_TIMES) ] || echo "no file $(ITEM_TIMES), so the items are ranked by their stage"
+	python3 scripts/ci_order.py $(ITEM_DIR) $(addprefix --times ,$(wildcard $(ITEM_TIMES))) --heavy 02- --heavy 03- \
+	  --lanes $(HEAVY_LANES) > $(TEST_DIR)/order.mk || { echo "the items could not be ordered"; echo "0 passed, 1 failed"; exit 1; }
 	echo "running $$(ls $(ITEM_DIR) | wc -l) items on $(JOBS) jobs"
 	$(RUN_MAKE) -k -j$(JOBS) run-items || true
 	$(RUN_MAKE) summary
 
 ITEM_IDS := $(sort $(basename $(notdir $(wildcard $(ITEM_DIR)/*.item))))
-BUILD_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 0%,$(ITEM_IDS)))
-# A mutant builds its own copy of the RTL, so it does not wait for the builds
-RUN_RESULTS := $(patsubst %,$(TEST_DIR)/%.res,$(filter 2% 3%,$(ITEM_IDS)))
+ifneq ($(filter run-items,$(MAKECMDGOALS)),)
+include $(TEST_DIR)/order.mk
+endif
 
-# Coverage and the mutant rows proved by a miter are the longest items. They
-# start first, so that none of them is left to run alone at the end.
-proof_mutants = $(if $(wildcard $(1)),$(shell awk -F'\t' '$$8 == "formal" { printf "$(2)%03d\n", $$1 }' $(1)))
-FIRST_ITEM_IDS := $(filter 50-coverage,$(ITEM_IDS)) $(filter $(call proof_mutants,$(MUTANT_TABLE),40-mutant-) \
-  $(call proof_mutants,$(DET_MUTANT_TABLE),41-det-mutant-),$(ITEM_IDS))
+run-items: $(patsubst %,$(TEST_DIR)/%.res,$(ITEM_ORDER) $(filter-out $(ITEM_ORDER),$(ITEM_IDS)))
 
-run-items: $(patsubst %,$(TEST_DIR)/%.res,$(FIRST_ITEM_IDS) $(filter-out $(FIRST_ITEM_IDS),$(ITEM_IDS)))
-
-$(RUN_RESULTS): $(BUILD_RESULTS)
-
+# A result line holds the verdict, the known flag, the start and end times
+# and the CPU seconds of the item and everything it ran
 $(TEST_DIR)/%.res:
 	label=$$(sed -n 1p $(ITEM_DIR)/$*.item); \
 	command=$$(sed -n 2p $(ITEM_DIR)/$*.item); \
@@ -426,22 +472,42 @@ $(TEST_DIR)/%.res:
 	start=$$(date +%s); \
 	timeout -k 30 $$limit bash -c "$$command" > $(TEST_DIR)/$*.log 2>&1; \
 	rc=$$?; \
-	seconds=$$(( $$(date +%s) - start )); \
+	end=$$(date +%s); \
+	seconds=$$(( end - start )); \
+	times > $(TEST_DIR)/$*.times; \
+	cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); total += part[1] * 60 + part[2] } \
+	  printf "%d", total + 0.5 }' $(TEST_DIR)/$*.times); \
+	rm -f $(TEST_DIR)/$*.times; \
 	if [ $$rc -eq 0 ]; then verdict=PASS; note=""; \
 	elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict=FAIL; note=", time-out"; \
 	else verdict=FAIL; note=", exit status $$rc"; fi; \
 	if [ "$$known" = known ]; then echo "KNOWN $$label ($$verdict$$note, $$seconds s)"; \
 	else echo "$$verdict $$label ($$seconds s$$note)"; fi; \
-	echo "$$verdict $$known" > $@
+	echo "$$verdict $${known:--} $$start $$end $$cpu" > $@
 
+STAGES := static checks,builds,unit tests,top tests,coverage,proofs,mutants
+
+# Stage times run from the first start to the last end of the stage's items,
+# so stages that overlap add up to more than the total
 summary:
 	passed=0; failed=0; known_passed=0; known_failed=0; \
+	declare -A stage_items stage_first stage_last stage_work stage_cpu; \
+	first=$$(cat $(TEST_DIR)/start 2>/dev/null); last=0; work=0; cpu_total=0; \
 	for item in $(ITEM_DIR)/*.item; do \
 	  id=$$(basename $$item .item); \
 	  label=$$(sed -n 1p $$item); \
 	  known=$$(sed -n 3p $$item); \
+	  stage=$$(sed -n 5p $$item); \
 	  verdict=FAIL; \
-	  if [ -f $(TEST_DIR)/$$id.res ]; then verdict=$$(cut -d' ' -f1 $(TEST_DIR)/$$id.res); \
+	  if [ -f $(TEST_DIR)/$$id.res ]; then \
+	    read -r verdict flag start end cpu < $(TEST_DIR)/$$id.res; \
+	    stage_items[$$stage]=$$(( $${stage_items[$$stage]:-0} + 1 )); \
+	    [ $${stage_first[$$stage]:-$$start} -lt $$start ] || stage_first[$$stage]=$$start; \
+	    [ $${stage_last[$$stage]:-0} -gt $$end ] || stage_last[$$stage]=$$end; \
+	    stage_work[$$stage]=$$(( $${stage_work[$$stage]:-0} + end - start )); \
+	    stage_cpu[$$stage]=$$(( $${stage_cpu[$$stage]:-0} + cpu )); \
+	    : $${first:=$$start}; [ $$first -lt $$start ] || first=$$start; [ $$last -gt $$end ] || last=$$end; \
+	    work=$$(( work + end - start )); cpu_total=$$(( cpu_total + cpu )); \
 	  else echo "FAIL $$label (no result)"; fi; \
 	  if [ "$$known" = known ]; then \
 	    if [ $$verdict = PASS ]; then known_passed=$$((known_passed + 1)); else known_failed=$$((known_failed + 1)); fi; \
@@ -452,11 +518,34 @@ summary:
 	    tail -n 15 $(TEST_DIR)/$$id.log 2>/dev/null | sed 's/^/    /'; \
 	  fi; \
 	done; \
+	printf '%-14s %6s %8s %10s %10s\n' stage items wall "item time" CPU; \
+	IFS=, read -ra stages <<< "$(STAGES)"; \
+	for stage in "$${stages[@]}"; do \
+	  [ -n "$${stage_items[$$stage]}" ] || continue; \
+	  printf '%-14s %6d %6d s %8d s %8d s\n' "$$stage" $${stage_items[$$stage]} \
+	    $$(( stage_last[$$stage] - stage_first[$$stage] )) $${stage_work[$$stage]} $${stage_cpu[$$stage]}; \
+	done; \
+	printf '%-14s %6d %6d s %8d s %8d s\n' total $$(ls $(ITEM_DIR) | wc -l) $$(( last - $${first:-$$last} )) $$work $$cpu_total; \
 	if [ $$((known_passed + known_failed)) -gt 0 ]; then \
 	  echo "known issues: $$known_passed of $$((known_passed + known_failed)) now pass"; \
 	fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Expected item times for the order of later runs, from the item lines of
+# make ci logs (the one that .ci/run writes unless CI_LOG names others, a
+# later log winning)
+CI_LOG ?= $(BUILD_DIR)/ci.log
+ci-times:
+	$(call need_files,$(CI_LOG))
+	{ echo "# Wall seconds and label of make ci items, tab-separated, written by make ci-times from the"; \
+	  echo "# item lines of make ci logs. Only the start order of the items depends on it."; \
+	  cat $(CI_LOG) | sed -nE -e 's/^(PASS|FAIL) (.*) \(([0-9]+) s(, .*)?\)$$/\3\t\2/p' \
+	    -e 's/^KNOWN (.*) \((PASS|FAIL).*, ([0-9]+) s\)$$/\3\t\1/p' | \
+	    awk -F'\t' '{ seconds[$$2] = $$1 } END { for (label in seconds) printf "%d\t%s\n", seconds[label], label }' | \
+	    sort -t$$'\t' -k1,1nr -k2,2; \
+	} > $(ITEM_TIMES)
+	echo "wrote $$(grep -vc '^#' $(ITEM_TIMES)) item times to $(ITEM_TIMES)"
 
 clean:
 	rm -rf $(BUILD_DIR)

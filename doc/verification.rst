@@ -465,7 +465,7 @@ brd_cnu bench      both lines of ``tb.f`` in ``dv/tests/units.list`` (seeds 1 an
 brd_vnu bench      both lines of ``tb.f`` in ``dv/tests/units.list`` (seeds 1 and 2)
 =================  ==================================================================================================
 
-z32_p8 elaborates the P = 8 branches, and z16_p16 the flop RAMs of brd_ram_sp, which the shipped build does not. Each run keeps the seed and plusargs of its line in the list. ``COVERAGE_CFGS``, ``COVERAGE_TESTS`` (``COVERAGE_TESTS_<cfg>`` for one configuration) and ``COVERAGE_UNIT_LISTS`` change the choice, and ``make coverage-report`` prints the report again from the counts left by the last runs. ``make test`` also runs the two unit benches in Verilator, from the same builds. ``make ci`` leaves those items out, because its coverage item builds and runs them.
+z32_p8 elaborates the P = 8 branches, and z16_p16 the flop RAMs of brd_ram_sp, which the shipped build does not. Each run keeps the seed and plusargs of its line in the list. ``COVERAGE_CFGS``, ``COVERAGE_TESTS`` (``COVERAGE_TESTS_<cfg>`` for one configuration) and ``COVERAGE_UNIT_LISTS`` change the choice, and ``make coverage-report`` prints the report again from the counts left by the last runs. ``make test`` also runs the two unit benches in Verilator, from the same builds. ``make ci`` leaves those items out, because its coverage items build and run them.
 
 The builds compile the generated C++ without optimization, which makes a run about three times slower but the build about four times faster. They run two at a time (``COVERAGE_BUILD_JOBS``), each compiling on ``JOBS`` jobs. A default-size run takes 5 to 25 times the CPU time of the same test at z32_p8.
 
@@ -643,7 +643,7 @@ s6_w64_e2     random (seed 21), and framing, saturated, commit_one_beat, commit_
 engine bench  every line of ``tb.f`` (seeds 1 to 6)
 ============  ==========================================================================================
 
-``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this. They run in ``make test`` as well, and each passed in the simulator with ``make unit``. ``perf`` is left out, because its 12 back-to-back sectors took 251 s in the same kind of build on the loaded machine, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations and ``brd_det_chain_tb`` are not run in Verilator. ``make test`` also runs every line of the engine bench in Verilator (``make det-vunit-run``, with the file lists of ``DET_VERILATOR_LISTS``). ``make ci`` leaves out the ``tb.f`` lines there, because its coverage item runs the same lines, and runs the ``tb_s6_w64.f`` lines, which are not part of the coverage merge.
+``DET_COVERAGE_BENCHES`` lists the builds as bench and file list, and ``DET_COVERAGE_TESTS_<list>`` the tests of each, where ``*`` takes every line. The seven s6_w64_e2 lines from seed 26 were added to the list for this. They run in ``make test`` as well, and each passed in the simulator with ``make unit``. ``perf`` is left out, because its 12 back-to-back sectors took 251 s in the same kind of build on the loaded machine, and in a run of its own it hit no line, branch or cover point that the other default lines missed. The other small configurations and ``brd_det_chain_tb`` are not run in Verilator. ``make test`` also runs every line of the engine bench in Verilator (``make det-vunit-run``, with the file lists of ``DET_VERILATOR_LISTS``). ``make ci`` leaves out the ``tb.f`` lines there, because its coverage items run the same lines, and runs the ``tb_s6_w64.f`` lines, which are not part of the coverage merge.
 
 Each detector module is a unit of its own in the report, and the target fails when any unit, of the decoder or the detector, is below 90% of its lines or of its branches after exclusions. brd_det_top and brd_det_pkg carry no points. The top holds only instances and continuous assignments, and the functions of the package run at elaboration.
 
@@ -958,3 +958,34 @@ an LMS accumulator at its clamp       ``c_lms_clamp_high`` and ``c_lms_clamp_low
 The two LMS clamp statements were first never hit. No top-level test drives an accumulator to its limit: six reads at LMS_MU = 0 with every target at 127, and twelve reads with a wider pulse (PW50 = 3), left the single taps at an equilibrium inside the range, at most 395 in magnitude, because the sign-error update settles where the FIR meets its targets as well as its range allows. The two statements are now in the brd_eq_core checker, which the core bench binds as well as the top-level builds, and the core bench's lines with seeds 1, 3 and 12 hit them.
 
 Of the 23 other points of that run that were not hit, the carried-state bins of the mark are now hit by six more seeds of the ``decision_state`` test. Eight points are waived in ``dv/coverage/eq_cover_waivers.txt`` with their reasons. No run can reach four of them: the NCO waiting for an LMS decision, and the three bins of the register cross that no access can fill (``unaligned_x_taken``, ``unmapped_x_taken`` and ``sync_pattern_x_refused``). The other four can be reached, but no test builds them yet: a first beat waiting for a free parameter slot, which needs four short reads in flight with the output held, and the ``low``, ``slow`` and ``high`` bins of FREQ_INIT, because the ``offsets`` test writes FREQ_INIT only at the ends of its range and at 1.0. A change of that test that waits for each sector before the next write stopped the coverage build in Verilator's code generation and was dropped. With these, a run of the equalizer's part of the target alone (41 runs) hit 242 of 242 points, 8 waived, and the whole target has not been run since.
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` on a clean clone. It installs the Python packages that the scripts import and runs ``make ci``, which turns every check into an item and runs the items on ``JOBS`` jobs (the number of cores unless set). Every item has a time limit, and an item that reaches it fails like any other. The items fall into seven stages:
+
+=============  ==========================================================================================
+stage          items
+=============  ==========================================================================================
+static checks  tools-check, lint and elaboration of the three designs, the table checks and the C model's
+               self-tests
+builds         one simulator build for each configuration of ``dv/tests/top.list`` and each bench and file
+               list of the unit lists, and the Verilator build of the engine bench at ``tb_s6_w64.f``
+unit tests     every line of ``dv/tests/units.list`` and of the detector's and equalizer's lists, and the
+               Verilator runs of the engine bench at ``tb_s6_w64.f``
+top tests      every line of ``dv/tests/top.list``
+coverage       the run list of ``make coverage``, one Verilator build for each of its benches, one item for
+               each of its runs, and the report
+proofs         every proof of ``make formal``, its cover and its deliberate test bug
+mutants        every row of the three mutant tables
+=============  ==========================================================================================
+
+A line of ``dv/tests/known_issues.list`` marks the item of the same line (a top-level line, or a bench line of the unit lists) or the equalizer mutant it names. Such an item runs as usual but counts apart, and a known line that no list holds gets an item of its own.
+
+An item waits only for what it needs. A top-level test waits for the build of its configuration, a unit test for the build of its bench and file list, a coverage run for its Verilator build and the coverage report for every coverage run. The mutants build their own copies of the RTL and wait for nothing. Among the items that are ready, make starts them in the order that ``scripts/ci_order.py`` gives. It ranks each item by the longest chain of expected time that the item starts, which is its own time plus the longest chain among the items that wait for it. The expected times are in ``.ci/item_times.txt``, which ``make ci-times`` writes from the results of the last run, and an item that the file does not name gets a default for its stage. So the decoder's coverage build at the shipped size starts first, because the longest coverage runs wait for it, and the detector mutants that a miter proves and the longest proofs follow. The file changes only the order, never a verdict.
+
+The Verilator builds compile on four jobs each (``HEAVY_ITEM_JOBS``), and no more than three run at once (``HEAVY_LANES``). Each is put in one of three lanes and waits for the build before it in its lane, because a compile job of a decoder build takes up to 1 GB.
+
+Coverage runs as ``make coverage`` does, with the same builds, runs and report, but every build and every run is an item of its own. A build does not wait for the others, and its runs start as soon as it is done. The run list is written once before any item starts. Besides its own checks, the report fails when a line of the list left no counts, so a failed coverage run fails its own item and, when it left no counts, the report too.
+
+At the end ``make ci`` prints every failed item with the last lines of its log, then one line for each stage and one for the whole run, and then the closing line ``N passed, M failed``. A stage line gives the number of items, the wall time from the first start to the last end of the stage's items, the sum of their item times and the CPU time of the items and everything they ran. Stages overlap, so their wall times add up to more than the total, which runs from the start of ``make ci`` to the end of its last item.

@@ -34,8 +34,8 @@ COVERAGE_MIN ?= 90
 # because a rule that matches nothing fails the report
 COVERAGE_EXCLUSIONS ?= $(if $(COVERAGE_CFGS)$(COVERAGE_UNIT_LISTS),dv/coverage/exclusions.txt) \
   $(if $(DET_COVERAGE_BENCHES),dv/coverage/det_exclusions.txt)
-# Files of cover points that no run can reach, in the format of the
-# exclusions. No cover point is waived at present.
+# Files of waived cover points, each with its reason, in the format of the
+# exclusions
 COVERAGE_COVER_WAIVERS ?= dv/coverage/eq_cover_waivers.txt
 COVERAGE_RTL_DIR ?= rtl
 COVERAGE_BUILD_TIMEOUT ?= 1800
@@ -172,18 +172,16 @@ coverage-unit-run:
 coverage-det-run: COVERAGE_UNIT_DIR = $(COVERAGE_DET_DIR)
 coverage-det-run: coverage-unit-run
 
-# Every line of the top-level list at a coverage configuration whose test is
-# chosen, every line of the unit list at a chosen file list and the chosen
-# lines of the detector's lists, JOBS runs at a time, then the report. A failed run fails the target once the report is
-# printed.
-coverage:
+# The chosen runs, one a line as kind, configuration or bench, test or file
+# list, seed and plusargs: every line of the top-level list at a coverage
+# configuration whose test is chosen, every line of the unit list at a chosen
+# file list and the chosen lines of the detector's and equalizer's lists. The
+# counts of earlier runs go with it.
+coverage-list:
 	$(call need_files,$(TOP_TESTS) $(UNIT_TESTS) $(DET_COVERAGE_LISTS) $(EQ_COVERAGE_LISTS) $(COVERAGE_EXCLUSIONS) \
 	  $(COVERAGE_COVER_WAIVERS))
-	start=$$(date +%s); \
-	$(COVERAGE_MAKE) -j$(COVERAGE_BUILD_JOBS) coverage-build || exit 1; \
-	echo "coverage builds took $$(( $$(date +%s) - start )) s"
-	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) $(DET_COVERAGE_NAMES) \
-	  $(EQ_COVERAGE_NAMES)))
+	rm -rf $(addsuffix /runs,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_BENCH_NAMES)))
+	mkdir -p $(COVERAGE_ROOT)
 	{ $(call clean_list,$(TOP_TESTS)) | \
 	    awk -v pairs=' $(strip $(COVERAGE_PAIRS)) ' 'index(pairs, " " $$1 "/" $$2 " ") { print "top", $$0 }'; \
 	  $(call clean_list,$(UNIT_TESTS)) | \
@@ -205,36 +203,71 @@ coverage:
 	  grep -q "^det $${pair%%:*} $${pair#*:} " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $$pair"; exit 1; }; \
 	done
 	$(eq_coverage_check)
+	echo "$$(wc -l < $(COVERAGE_ROOT)/runs.list) coverage runs in $(COVERAGE_ROOT)/runs.list"
+
+# Build folder of a line of the runs list, read into kind, first and second
+define coverage_bench_of
+case $$kind in top) bench=$$first;; *) bench=$$kind-$$first-$$(basename $$second .f);; esac
+endef
+
+# One line of the runs list, by its number
+coverage-line:
+	line=$$(sed -n '$(LINE)p' $(COVERAGE_ROOT)/runs.list 2>/dev/null); \
+	[ -n "$$line" ] || { echo "no line '$(LINE)' in $(COVERAGE_ROOT)/runs.list"; exit 1; }; \
+	read -r kind first second seed plusargs <<< "$$line"; \
+	case $$kind in \
+	  top) $(COVERAGE_MAKE) coverage-run COVERAGE_CFG=$$first COVERAGE_TEST=$$second COVERAGE_SEED=$$seed \
+	    COVERAGE_PLUSARGS="$$plusargs";; \
+	  unit) $(COVERAGE_MAKE) coverage-unit-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs";; \
+	  *) $(COVERAGE_MAKE) coverage-$$kind-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs";; \
+	esac
+
+# Every line of the runs list, JOBS runs at a time
+coverage-runs:
+	[ -f $(COVERAGE_ROOT)/runs.list ] || { echo "no $(COVERAGE_ROOT)/runs.list, see make coverage-list"; exit 1; }
 	echo "running $$(wc -l < $(COVERAGE_ROOT)/runs.list) coverage runs on $(JOBS) jobs"
 	start=$$(date +%s); status=0; running=0; \
-	while read -r kind first second seed plusargs; do \
+	for number in $$(seq $$(wc -l < $(COVERAGE_ROOT)/runs.list)); do \
 	  if [ $$running -ge $(JOBS) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
-	  if [ $$kind = top ]; then \
-	    $(COVERAGE_MAKE) coverage-run COVERAGE_CFG=$$first COVERAGE_TEST=$$second COVERAGE_SEED=$$seed \
-	      COVERAGE_PLUSARGS="$$plusargs" < /dev/null & \
-	  elif [ $$kind = unit ]; then \
-	    $(COVERAGE_MAKE) coverage-unit-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
-	  else \
-	    $(COVERAGE_MAKE) coverage-$$kind-run TB=$$first FLIST=$$second SEED=$$seed PLUSARGS="$$plusargs" < /dev/null & \
-	  fi; \
+	  $(COVERAGE_MAKE) coverage-line LINE=$$number < /dev/null & \
 	  running=$$((running + 1)); \
-	done < $(COVERAGE_ROOT)/runs.list; \
+	done; \
 	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
 	echo "coverage runs took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# The list, the builds, the runs and the report. A failed run fails the
+# target once the report is printed.
+coverage:
+	$(COVERAGE_MAKE) coverage-list
+	start=$$(date +%s); \
+	$(COVERAGE_MAKE) -j$(COVERAGE_BUILD_JOBS) coverage-build || exit 1; \
+	echo "coverage builds took $$(( $$(date +%s) - start )) s"
+	status=0; \
+	$(COVERAGE_MAKE) coverage-runs || status=1; \
 	$(COVERAGE_MAKE) coverage-report || status=1; \
 	[ $$status -eq 0 ] || echo "coverage FAILED"; \
 	exit $$status
 
-# Merge and report of the counts that the last runs left
+# Merge and report of the counts that the last runs left. A line of the runs
+# list that left no counts fails the report once it is printed.
 coverage-report:
+	status=0; \
 	python3 scripts/coverage_report.py --merge-command '$(COV_MERGE_COMMAND)' --merged $(COVERAGE_ROOT)/merged.dat \
 	  --rtl-dir $(COVERAGE_RTL_DIR) $(addprefix --exclusions ,$(COVERAGE_EXCLUSIONS)) --minimum $(COVERAGE_MIN) \
 	  $(addprefix --cover-waivers ,$(COVERAGE_COVER_WAIVERS)) \
 	  $(if $(COVERAGE_CFGS),--expect decoder) $(if $(DET_COVERAGE_BENCHES),--expect detector) \
 	  $(if $(EQ_COVERAGE_BENCHES),--expect equalizer) \
 	  --report $(COVERAGE_ROOT)/uncovered.txt \
-	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) \
-	  $(DET_COVERAGE_NAMES) $(EQ_COVERAGE_NAMES)))))
+	  $(sort $(wildcard $(addsuffix /runs/*.dat,$(addprefix $(COVERAGE_ROOT)/,$(COVERAGE_BENCH_NAMES))))) || status=1; \
+	if [ ! -f $(COVERAGE_ROOT)/runs.list ]; then echo "no $(COVERAGE_ROOT)/runs.list"; status=1; fi; \
+	while read -r kind first second seed plusargs; do \
+	  $(coverage_bench_of); \
+	  tag=$${plusargs:+_$$(printf '%s' "$$plusargs" | md5sum | cut -c1-8)}; \
+	  counts=$(COVERAGE_ROOT)/$$bench/runs/$$([ $$kind != top ] || echo $${second}_)$$seed$$tag.dat; \
+	  [ -f $$counts ] || { echo "no counts from coverage run $$kind $$first $$second $$seed $$plusargs"; status=1; }; \
+	done < <(cat $(COVERAGE_ROOT)/runs.list 2>/dev/null); \
+	exit $$status
 
 # ---------------------------------------------------------------------------
 # Equalizer
@@ -304,3 +337,18 @@ for pair in $(EQ_COVERAGE_BENCHES); do \
   grep -q "^eq $${pair%%:*} $${pair#*:} " $(COVERAGE_ROOT)/runs.list || { echo "no chosen run of $$pair"; exit 1; }; \
 done
 endef
+
+# Every build, and the key of the one build that make coverage-bench makes
+COVERAGE_BENCH_NAMES = $(COVERAGE_CFGS) $(COVERAGE_UNIT_NAMES) $(DET_COVERAGE_NAMES) $(EQ_COVERAGE_NAMES)
+coverage_bench_key = $(if $(filter unit-%,$(1)),$(call unit_cov_key,$(1)),$(if $(filter det-%,$(1)),\
+  $(call det_cov_key,$(1)),$(if $(filter eq-%,$(1)),$(call eq_cov_key,$(1)),$(call coverage_key,$(1)))))
+
+ifneq ($(filter coverage-bench,$(MAKECMDGOALS)),)
+ifeq ($(filter $(COVERAGE_BENCH),$(COVERAGE_BENCH_NAMES)),)
+$(error COVERAGE_BENCH must be one of $(COVERAGE_BENCH_NAMES))
+endif
+$(call write_key,$(COVERAGE_ROOT)/$(COVERAGE_BENCH)/build.key,$(call coverage_bench_key,$(COVERAGE_BENCH)))
+endif
+
+.PHONY: coverage-list coverage-line coverage-bench coverage-runs
+coverage-bench: $(COVERAGE_ROOT)/$(COVERAGE_BENCH)/build.ok
