@@ -25,13 +25,12 @@ module brd_formal_eq_frame
     input logic                                             nco_take,
     input logic                                             nco_beat,
     input logic                                             nco_end,
-    input logic           [SAMPLES_PER_BEAT-1:0][OUT_W-1:0] fir_units_y,
+    input logic           [SAMPLES_PER_BEAT-1:0][INTERP_TAPS-1:0][ADC_W-1:0] nco_interp_taps,
+    input logic           [SAMPLES_PER_BEAT-1:0][PHASE_W-1:0] nco_interp_phase,
+    input logic           [                 N_TAPS-1:0][COEF_W-1:0] lms_fir_coef,
     input logic                                             sync_hit,
     input logic                                             sync_miss,
-    input logic           [                    2:0]         sync_offset,
-    input logic                                             readback,
-    input logic           [              READ_ID_W-1:0]     readback_read,
-    input logic                                             watch_pick
+    input logic           [                    2:0]         sync_offset
 );
 
 `ifndef BRD_FORMAL_EQ_CREDIT
@@ -53,9 +52,12 @@ module brd_formal_eq_frame
   localparam int BEAT_LIMIT = 4;
   localparam int COUNT_W = 3;
 `endif
-  // Issue to fir_units_valid at this configuration: two issue stages, two
-  // interpolator stages and the four-stage FIR
-  localparam int FLIGHT = 8;
+  // Issue to fir_units_valid: two issue stages, two interpolator stages and
+  // the FIR
+  localparam int ISSUE_STAGES = 2;
+  localparam int INTERP_STAGES = 2;
+  localparam int FIR_STAGES = $clog2(N_TAPS + 1) + 1;
+  localparam int FLIGHT = ISSUE_STAGES + INTERP_STAGES + FIR_STAGES;
   localparam int MARK_DELAY = 8;
   localparam int SECTOR_BEATS = SECTOR_BITS / SAMPLES_PER_BEAT;
   localparam int DEPTH = 64;
@@ -173,12 +175,12 @@ module brd_formal_eq_frame
   brd_eq_in_ctrl_t in_nco_ctrl;
   logic fir_units_valid;
   brd_eq_beat_t fir_units_beat;
+  logic [SAMPLES_PER_BEAT-1:0][OUT_W-1:0] fir_units_y;
+  logic [N_TAPS-1:0][COEF_W-1:0] fir_out_coef;
   logic sync_units_valid;
   brd_eq_mark_t sync_units_mark;
   logic nco_out_issue;
   logic out_nco_ready;
-  logic lms_out_valid;
-  logic [READ_ID_W-1:0] lms_out_read;
   logic m_axis_tvalid;
   logic [SAMPLES_PER_BEAT*OUT_W-1:0] m_axis_tdata;
   logic m_axis_tlast;
@@ -212,17 +214,13 @@ module brd_formal_eq_frame
   );
 
 `ifdef BRD_FORMAL_EQ_ORDER
-  // Output queue of 8 entries and the head. At two beats a sector and four
-  // reads in flight no more are ever queued, which a_queue_room shows, so
-  // the queue of 64 entries behaves alike.
-  defparam u_out.u_fifo.DEPTH = 8;
-
-  // The tag is copied bit by bit, so one free bit shows its path
-  always_comb begin
-    if (rst_n) begin
-      m_tag_bit : assume (s_axis_tuser[TAG_W-1:1] == '0);
-    end
-  end
+  // Output queue of brd_eq_out
+  localparam int QUEUE_DEPTH = DEPTH;
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  // Fields of a queue entry of brd_eq_out: last, then the read's slot
+  localparam int ENTRY_LAST = 5;
+  localparam int ENTRY_READ = 3;
 `endif
 
   brd_eq_out #(
@@ -236,15 +234,13 @@ module brd_formal_eq_frame
       .fir_units_valid      (fir_units_valid),
       .fir_units_beat       (fir_units_beat),
       .fir_units_y          (fir_units_y),
+      .fir_out_coef         (fir_out_coef),
       .sync_units_valid     (sync_units_valid),
       .sync_units_mark      (sync_units_mark),
       .zps_out_valid        (1'b0),
       .zps_out_read         ('0),
       .zps_out_phase        ('0),
       .zps_out_delta        ('0),
-      .lms_out_valid        (lms_out_valid),
-      .lms_out_read         (lms_out_read),
-      .lms_out_coef         ('0),
       .nco_out_issue        (nco_out_issue),
       .out_nco_ready        (out_nco_ready),
       .out_in_release       (out_in_release),
@@ -305,59 +301,89 @@ module brd_formal_eq_frame
     end
   end
 
-  // Fixed latency from the issue to the FIR output, with the watched bit
-  typedef struct packed {
-    logic watched;
-    logic end_token;
-    logic [READ_ID_W-1:0] read;
-    count_t beat;
-    logic length_error;
-  } flight_t;
-
-  logic [FLIGHT-1:0] flight_valid_q;
-  flight_t flight_q[FLIGHT];
-  flight_t issue_item;
-  logic nco_watched_q;
-
-  assign issue_item = '{
-          watched: nco_watched_q,
-          end_token: issue_end,
-          read: nco_read_q,
-          beat: nco_beats_q,
-          length_error: issue_end && nco_length_error_q
-      };
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flight_valid_q <= '0;
-    end else begin
-      flight_valid_q <= {flight_valid_q[FLIGHT-2:0], nco_out_issue};
-    end
-    flight_q[0] <= issue_item;
-    for (int stage = 1; stage < FLIGHT; stage++) begin
-      flight_q[stage] <= flight_q[stage-1];
-    end
-  end
-
-  assign fir_units_valid = flight_valid_q[FLIGHT-1];
+  // Issue stages of the NCO, then the interpolator and the FIR. Their
+  // samples are free, since no rule proved here reads them.
+  logic [ISSUE_STAGES-1:0] issue_valid_q;
+  brd_eq_beat_t issue_beat_q[ISSUE_STAGES];
+  brd_eq_beat_t issue_item;
 
   always_comb begin
-    fir_units_beat = '0;
-    fir_units_beat.end_token = flight_q[FLIGHT-1].end_token;
-    fir_units_beat.read = flight_q[FLIGHT-1].read;
-    fir_units_beat.beat = BEAT_W'(flight_q[FLIGHT-1].beat);
-    fir_units_beat.length_error = flight_q[FLIGHT-1].length_error;
+    issue_item = '0;
+    issue_item.end_token = issue_end;
+    issue_item.read = nco_read_q;
+    issue_item.beat = BEAT_W'(nco_beats_q);
+    issue_item.first = nco_beats_q == '0;
+    issue_item.length_error = issue_end && nco_length_error_q;
   end
-
-  // The watched bit beside brd_eq_out's delay line, which moves every cycle
-  logic [MARK_DELAY-1:0] delay_watched_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      delay_watched_q <= '0;
+      issue_valid_q <= '0;
     end else begin
-      delay_watched_q <= {delay_watched_q[MARK_DELAY-2:0],
-                          fir_units_valid && flight_q[FLIGHT-1].watched};
+      issue_valid_q <= {issue_valid_q[0], nco_out_issue};
+    end
+    if (nco_out_issue) begin
+      issue_beat_q[0] <= issue_item;
+    end
+    if (issue_valid_q[0]) begin
+      issue_beat_q[1] <= issue_beat_q[0];
+    end
+  end
+
+  logic interp_fir_valid;
+  brd_eq_beat_t interp_fir_beat;
+  logic [SAMPLES_PER_BEAT-1:0][ADC_W+2:0] interp_fir_x;
+  logic [SAMPLES_PER_BEAT-1:0][ADC_W+2:0] fir_ted_x;
+
+  brd_eq_interp #(
+      .ADC_W      (ADC_W),
+      .INTERP_TAPS(INTERP_TAPS)
+  ) u_interp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nco_interp_valid(issue_valid_q[ISSUE_STAGES-1]),
+      .nco_interp_beat (issue_beat_q[ISSUE_STAGES-1]),
+      .nco_interp_taps (nco_interp_taps),
+      .nco_interp_phase(nco_interp_phase),
+      .interp_fir_valid(interp_fir_valid),
+      .interp_fir_beat (interp_fir_beat),
+      .interp_fir_x    (interp_fir_x)
+  );
+
+  brd_eq_fir #(
+      .ADC_W (ADC_W),
+      .OUT_W (OUT_W),
+      .N_TAPS(N_TAPS)
+  ) u_fir (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .interp_fir_valid(interp_fir_valid),
+      .interp_fir_beat (interp_fir_beat),
+      .interp_fir_x    (interp_fir_x),
+      .lms_fir_coef    (lms_fir_coef),
+      .fir_units_valid (fir_units_valid),
+      .fir_units_beat  (fir_units_beat),
+      .fir_units_y     (fir_units_y),
+      .fir_ted_x       (fir_ted_x),
+      .fir_out_coef    (fir_out_coef)
+  );
+
+  // Beats and end tokens from the issue to the FIR output, youngest first
+  logic [FLIGHT-1:0] flight_valid;
+  brd_eq_beat_t flight_item[FLIGHT];
+
+  always_comb begin
+    for (int stage = 0; stage < ISSUE_STAGES; stage++) begin
+      flight_valid[stage] = issue_valid_q[stage];
+      flight_item[stage] = issue_beat_q[stage];
+    end
+    flight_valid[ISSUE_STAGES] = u_interp.valid_x1;
+    flight_item[ISSUE_STAGES] = u_interp.beat_x1;
+    flight_valid[ISSUE_STAGES+1] = interp_fir_valid;
+    flight_item[ISSUE_STAGES+1] = interp_fir_beat;
+    for (int stage = 0; stage < FIR_STAGES; stage++) begin
+      flight_valid[ISSUE_STAGES+INTERP_STAGES+stage] = u_fir.valid_q[stage+1];
+      flight_item[ISSUE_STAGES+INTERP_STAGES+stage] = u_fir.beat_q[stage+1];
     end
   end
 
@@ -390,37 +416,6 @@ module brd_formal_eq_frame
       sync_decided_q <= 1'b0;
     end else if (u_out.exit_valid) begin
       sync_decided_q <= !exit_end && (sync_decided_q || sync_units_valid);
-    end
-  end
-
-  // Read-back set of the LMS in the rules of brd_eq_ted: one for each read
-  // that found its mark, from the cycle its outcome leaves the delay line,
-  // and never after the read's slot is released
-  logic [READ_SLOTS-1:0] readback_open_q;
-  logic [READ_SLOTS-1:0] readback_open;
-
-  always_comb begin
-    readback_open = readback_open_q;
-    if (sync_found) begin
-      readback_open[u_out.exit_item.read] = 1'b1;
-    end
-  end
-
-  assign lms_out_valid = readback && readback_open[readback_read];
-  assign lms_out_read = readback_read;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      readback_open_q <= '0;
-    end else begin
-      for (int slot = 0; slot < READ_SLOTS; slot++) begin
-        if ((lms_out_valid && lms_out_read == READ_ID_W'(slot)) ||
-            (out_in_release && out_in_release_read == READ_ID_W'(slot))) begin
-          readback_open_q[slot] <= 1'b0;
-        end else begin
-          readback_open_q[slot] <= readback_open[slot];
-        end
-      end
     end
   end
 
@@ -482,128 +477,9 @@ module brd_formal_eq_frame
     held_user_q <= m_axis_tuser;
   end
 
-`ifndef BRD_FORMAL_EQ_HANDSHAKE
-  // Watched read, picked by a free input at its first beat, with the reads
-  // ahead of it at the NCO and at the output
-  logic [2:0] reads_open_q;
-  logic [2:0] nco_lag_q;
-  logic s_first;
-  logic nco_first;
-  logic watch_now;
-  logic watch_taken_q;
-  logic watch_out_q;
-  logic [2:0] watch_out_ahead_q;
-  logic [2:0] watch_nco_ahead_q;
-  logic watch_nco_wait_q;
-  logic [TAG_W-1:0] watch_tag_q;
-  count_t watch_beats_q;
-  logic watch_ended_q;
-  logic watch_known_q;
-  logic watch_found_q;
-  count_t watch_mark_beat_q;
-  logic [2:0] watch_offset_q;
-  logic watch_length_error_q;
-  logic [1:0] watch_sent_q;
-  logic watch_current;
-
-  assign s_first = s_fire && !ref_open_q;
-  assign nco_first = nco_accept && in_nco_ctrl.first;
-  assign watch_now = s_first && watch_pick && !watch_taken_q;
-  assign watch_current = watch_out_q && watch_out_ahead_q == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reads_open_q <= '0;
-      nco_lag_q <= '0;
-    end else begin
-      reads_open_q <= reads_open_q + 3'(s_first) - 3'(sector_done);
-      nco_lag_q <= nco_lag_q + 3'(s_first) - 3'(nco_first);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      watch_taken_q <= 1'b0;
-      watch_out_q <= 1'b0;
-      watch_nco_wait_q <= 1'b0;
-      nco_watched_q <= 1'b0;
-      watch_known_q <= 1'b0;
-      watch_ended_q <= 1'b0;
-    end else begin
-      if (watch_now) begin
-        watch_taken_q <= 1'b1;
-        watch_out_q <= 1'b1;
-        watch_out_ahead_q <= reads_open_q - 3'(sector_done);
-        watch_nco_wait_q <= 1'b1;
-        watch_nco_ahead_q <= nco_lag_q - 3'(nco_first);
-        watch_tag_q <= s_axis_tuser;
-        watch_beats_q <= '0;
-        watch_sent_q <= '0;
-      end
-      if (sector_done && watch_out_q) begin
-        if (watch_out_ahead_q == '0) begin
-          watch_out_q <= 1'b0;
-        end else begin
-          watch_out_ahead_q <= watch_out_ahead_q - 1'b1;
-        end
-      end
-      if (m_fire && watch_current) begin
-        watch_sent_q <= watch_sent_q + 1'b1;
-      end
-
-      // The watched read through the NCO
-      if (nco_first && watch_nco_wait_q) begin
-        if (watch_nco_ahead_q == '0) begin
-          watch_nco_wait_q <= 1'b0;
-          nco_watched_q <= 1'b1;
-        end else begin
-          watch_nco_ahead_q <= watch_nco_ahead_q - 1'b1;
-        end
-      end
-      if (nco_watched_q && issue_beat) begin
-        watch_beats_q <= watch_beats_q + 1'b1;
-      end
-      if (nco_watched_q && issue_end) begin
-        nco_watched_q <= 1'b0;
-        watch_ended_q <= 1'b1;
-        watch_length_error_q <= nco_length_error_q;
-      end
-
-      // Its outcome at the delay line's exit
-      if (delay_watched_q[MARK_DELAY-1] && sync_units_valid) begin
-        watch_known_q <= 1'b1;
-        watch_found_q <= sync_found;
-        watch_mark_beat_q <= count_t'(u_out.exit_item.beat);
-        watch_offset_q <= sync_offset;
-      end
-    end
-  end
-
-  // Sector beats the watched read must give with the beats formed so far
-  logic [COUNT_W+3:0] mark_end;
-  logic [COUNT_W+3:0] data_formed;
-  logic [COUNT_W+3:0] data_beats;
-  logic [COUNT_W+3:0] expected_beats;
-
-  assign mark_end = {watch_mark_beat_q, 3'b000} + (COUNT_W + 4)'(watch_offset_q);
-  assign data_formed = {watch_beats_q, 3'b000} - 1'b1 - mark_end;
-  assign data_beats = (data_formed + 7) >> 3;
-
-  always_comb begin
-    if (!watch_found_q) begin
-      expected_beats = 1;
-    end else if (data_beats == '0) begin
-      expected_beats = 1;
-    end else if (data_beats > (COUNT_W + 4)'(SECTOR_BEATS)) begin
-      expected_beats = (COUNT_W + 4)'(SECTOR_BEATS);
-    end else begin
-      expected_beats = data_beats;
-    end
-  end
-
+`ifdef BRD_FORMAL_EQ_CREDIT
   always_comb begin
     if (rst_n) begin
-`ifdef BRD_FORMAL_EQ_CREDIT
       // The output queue is never written when full
       a_no_overflow :
       assert (!(u_out.u_fifo.memory_write && u_out.u_fifo.memory_count == 7'(DEPTH)));
@@ -611,55 +487,459 @@ module brd_formal_eq_frame
       // Lemmas: every credit taken is a beat or token in flight, a formed beat
       // waiting or pushed, or a beat in the queue
       l_credit :
-      assert (8'(u_out.reserved) == 8'($countones(flight_valid_q)) +
+      assert (8'(u_out.reserved) == 8'($countones(flight_valid)) +
               8'($countones(u_out.delay_valid)) + 8'(u_out.pending_valid) +
               8'(u_out.push_valid) + 8'(u_out.u_fifo.memory_count) + 8'(u_out.head_valid));
       l_ready : assert (!out_nco_ready || u_out.reserved < CREDIT_W'(DEPTH));
       l_head : assert (u_out.head_valid || u_out.u_fifo.memory_count == '0);
-`else
-      // Every accepted beat reaches the NCO with the flags of its read
-      a_in_frame : assert (!in_nco_valid || in_nco_ctrl == stage_ctrl_q);
-      // Lemma: brd_eq_in frames the stream as the reference does
-      l_in_frame :
-      assert (u_in.read_active == ref_open_q && u_in.read_beat == ref_beat_q &&
-              u_in.next_slot == ref_slot_q &&
-              (!ref_open_q || (u_in.read_last_index == ref_limit_q - 1'b1 &&
-                               u_in.read_slot == ref_slot_q - 1'b1)));
-      a_queue_room : assert (!(u_out.u_fifo.memory_write && u_out.u_fifo.memory_count == 4'd8));
-      // A held output beat stays offered with the tag of its slot
-      a_tuser_held : assert (!held_q || (m_axis_tvalid && m_axis_tuser == held_user_q));
-      // No sector without a read
-      a_sector_read : assert (!m_fire || reads_open_q != '0);
-      // The watched read's sector carries its tag, comes after every sector
-      // of an earlier read, and ends after the beats its outcome gives
-      a_sector_tag : assert (!(m_fire && watch_current) || m_axis_tuser == watch_tag_q);
-      a_sector_known : assert (!(m_fire && watch_current) || watch_known_q);
-      a_sector_beats :
-      assert (!(m_fire && watch_current) ||
-              (m_axis_tlast ? (COUNT_W + 4)'(watch_sent_q) + 1'b1 == expected_beats :
-                              (COUNT_W + 4)'(watch_sent_q) + 1'b1 < expected_beats));
-`endif
     end
   end
 
 `ifdef BRD_FORMAL_EQ_COVER
-  logic watch_whole;
+  always_comb begin
+    if (rst_n) begin
+      c_no_credit : cover (!out_nco_ready && u_out.reserved == CREDIT_W'(DEPTH) && nco_beat);
+    end
+  end
+`endif
+`endif
 
-  assign watch_whole = sector_done && watch_current;
+`ifdef BRD_FORMAL_EQ_ORDER
+  // Reads by number, modulo 8. A read is counted in at its first input beat,
+  // opened and ended at the NCO, closed as its end token leaves the delay
+  // line, taken with the last beat of its sector and freed with its slot.
+  typedef logic [2:0] number_t;
+  localparam int NUMBERS = 8;
+
+  number_t reads_in_q;
+  number_t reads_opened_q;
+  number_t reads_ended_q;
+  number_t reads_closed_q;
+  number_t reads_taken_q;
+  number_t reads_freed_q;
+  count_t exit_beats_q;
+  count_t sent_q;
+  logic s_first;
+  logic nco_first;
+
+  assign s_first = s_fire && !ref_open_q;
+  assign nco_first = nco_accept && in_nco_ctrl.first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_in_q <= '0;
+      reads_opened_q <= '0;
+      reads_ended_q <= '0;
+      reads_closed_q <= '0;
+      reads_taken_q <= '0;
+      reads_freed_q <= '0;
+      exit_beats_q <= '0;
+      sent_q <= '0;
+    end else begin
+      reads_in_q <= reads_in_q + number_t'(s_first);
+      reads_opened_q <= reads_opened_q + number_t'(nco_first);
+      reads_ended_q <= reads_ended_q + number_t'(issue_end);
+      reads_closed_q <= reads_closed_q + number_t'(exit_end);
+      reads_taken_q <= reads_taken_q + number_t'(sector_done);
+      reads_freed_q <= reads_freed_q + number_t'(out_in_release);
+      exit_beats_q <= exit_end ? '0 : exit_beats_q + count_t'(exit_beat);
+      sent_q <= sector_done ? '0 : sent_q + count_t'(m_fire);
+    end
+  end
+
+  // Reference of every read: its tag, the beats the NCO formed and its mark
+  // outcome, each kept under the read's number
+  logic [TAG_W-1:0] ref_tag_q[NUMBERS];
+  count_t ref_beats_q[NUMBERS];
+  logic [NUMBERS-1:0] ref_known_q;
+  logic [NUMBERS-1:0] ref_found_q;
+  count_t ref_mark_q[NUMBERS];
+  logic [2:0] ref_offset_q[NUMBERS];
+  logic [NUMBERS-1:0] ref_length_error_q;
+  logic [NUMBERS-1:0] ref_reused_q;
+  logic [READ_SLOTS-1:0] slot_used_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_used_q <= '0;
+    end else if (s_first) begin
+      slot_used_q[ref_slot_q] <= 1'b1;
+    end
+    if (s_first) begin
+      ref_tag_q[reads_in_q] <= s_axis_tuser;
+      ref_known_q[reads_in_q] <= 1'b0;
+      ref_reused_q[reads_in_q] <= slot_used_q[ref_slot_q];
+    end
+    if (issue_end) begin
+      ref_beats_q[reads_ended_q] <= nco_beats_q;
+      ref_length_error_q[reads_ended_q] <= nco_length_error_q;
+    end
+    if (sync_units_valid) begin
+      ref_known_q[reads_closed_q] <= 1'b1;
+      ref_found_q[reads_closed_q] <= sync_found;
+      ref_mark_q[reads_closed_q] <= count_t'(u_out.exit_item.beat);
+      ref_offset_q[reads_closed_q] <= sync_offset;
+    end
+  end
+
+  // Output beats of a sector from the beats formed and the mark outcome:
+  // max(1, ceil(n / 8)) for n data samples after the mark, at most a sector,
+  // or one beat for a miss
+  localparam int DATA_W = COUNT_W + 4;
+
+  function automatic logic [DATA_W-1:0] data_samples(input count_t beats, input count_t mark,
+                                                     input logic [2:0] offset);
+    return {1'b0, beats, 3'b000} - 1'b1 - ({1'b0, mark, 3'b000} + DATA_W'(offset));
+  endfunction
+
+  function automatic count_t sector_length(input count_t beats, input logic found,
+                                           input count_t mark, input logic [2:0] offset);
+    logic [DATA_W-1:0] data_beats;
+    data_beats = (data_samples(beats, mark, offset) + DATA_W'(7)) >> 3;
+    if (!found || data_beats == '0) begin
+      return count_t'(1);
+    end else if (data_beats > DATA_W'(SECTOR_BEATS)) begin
+      return count_t'(SECTOR_BEATS);
+    end
+    return count_t'(data_beats);
+  endfunction
+
+  // Beats formed so far, for a read still at the NCO too
+  function automatic count_t beats_of(input number_t read);
+    return read == reads_ended_q ? nco_beats_q : ref_beats_q[read];
+  endfunction
+
+  function automatic count_t expected_of(input number_t read);
+    return sector_length(beats_of(read), ref_found_q[read], ref_mark_q[read], ref_offset_q[read]);
+  endfunction
+
+  logic [TAG_W-1:0] taken_tag;
+  count_t taken_length;
+
+  assign taken_tag = ref_tag_q[reads_taken_q];
+  assign taken_length = expected_of(reads_taken_q);
 
   always_comb begin
     if (rst_n) begin
-`ifdef BRD_FORMAL_EQ_CREDIT
-      c_no_credit : cover (!out_nco_ready && u_out.reserved == CREDIT_W'(DEPTH) && nco_beat);
+      // Every accepted beat reaches the NCO with the flags of its read
+      a_in_frame : assert (!in_nco_valid || in_nco_ctrl == stage_ctrl_q);
+      a_queue_room :
+      assert (!(u_out.u_fifo.memory_write &&
+                u_out.u_fifo.memory_count == QUEUE_COUNT_W'(QUEUE_DEPTH)));
+      // A held output beat stays offered with the tag of its slot
+      a_tuser_held : assert (!held_q || (m_axis_tvalid && m_axis_tuser == held_user_q));
+      // Every output beat belongs to the oldest read whose sector has not
+      // left, carries its tag, and tlast comes after exactly the beats of
+      // its outcome
+      a_sector_read : assert (!m_fire || reads_taken_q != reads_in_q);
+      a_sector_tag : assert (!m_fire || m_axis_tuser == taken_tag);
+      a_sector_known : assert (!m_fire || ref_known_q[reads_taken_q]);
+      a_sector_beats :
+      assert (!m_fire || (m_axis_tlast ? sent_q + 1'b1 == taken_length :
+                                         sent_q + 1'b1 < taken_length));
+    end
+  end
+
+  // Lemmas. The reads in flight, from the oldest one not freed, are counted
+  // in order at every stage.
+  number_t in_flight;
+  number_t opened;
+  number_t ended;
+  number_t closed;
+  number_t taken;
+
+  assign in_flight = reads_in_q - reads_freed_q;
+  assign opened = reads_opened_q - reads_freed_q;
+  assign ended = reads_ended_q - reads_freed_q;
+  assign closed = reads_closed_q - reads_freed_q;
+  assign taken = reads_taken_q - reads_freed_q;
+
+  function automatic number_t place_of(input int slot);
+    return number_t'(READ_ID_W'(READ_ID_W'(slot) - READ_ID_W'(reads_freed_q)));
+  endfunction
+
+  // Slots, tags and flags of the reads in flight
+  logic slots_ok;
+
+  always_comb begin
+    number_t read;
+    slots_ok = 1'b1;
+    for (int slot = 0; slot < READ_SLOTS; slot++) begin
+      slots_ok &= u_in.slot_busy[slot] == (place_of(slot) < in_flight);
+      slots_ok &= u_out.closed[slot] == (place_of(slot) < closed);
+      slots_ok &= u_out.taken[slot] == (place_of(slot) < taken);
+    end
+    for (int place = 0; place < READ_SLOTS; place++) begin
+      read = reads_freed_q + number_t'(place);
+      if (number_t'(place) < in_flight) begin
+        slots_ok &= u_in.in_units_params[READ_ID_W'(read)].tag == ref_tag_q[read];
+      end
+      if (number_t'(place) > closed && number_t'(place) < in_flight) begin
+        slots_ok &= !ref_known_q[read];
+      end
+      if (number_t'(place) < closed) begin
+        slots_ok &= ref_known_q[read] &&
+            (!ref_found_q[read] || ref_mark_q[read] < ref_beats_q[read]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // brd_eq_in frames the stream as the reference does
+      l_in_frame :
+      assert (u_in.read_active == ref_open_q && u_in.read_beat == ref_beat_q &&
+              u_in.next_slot == ref_slot_q && ref_slot_q == READ_ID_W'(reads_in_q) &&
+              (ref_open_q ? (ref_beat_q != '0 && ref_beat_q <= ref_limit_q - 1'b1 &&
+                             ref_limit_q <= READ_BEATS_W'(READ_LIMIT)) : ref_beat_q == '0) &&
+              (!ref_open_q || (u_in.read_last_index == ref_limit_q - 1'b1 &&
+                               u_in.read_slot == ref_slot_q - 1'b1)));
+      l_counts :
+      assert (in_flight <= number_t'(READ_SLOTS) && opened <= in_flight && ended <= opened &&
+              closed <= ended && taken <= closed + 1'b1 && taken <= opened &&
+              (closed == '0 || taken == '0));
+      l_slots : assert (slots_ok);
+      l_release : assert (!out_in_release || out_in_release_read == READ_ID_W'(reads_freed_q));
+    end
+  end
+
+  // The input stage and the NCO
+  always_comb begin
+    if (rst_n) begin
+      l_stage :
+      assert (number_t'(reads_in_q - reads_opened_q) ==
+              number_t'(in_nco_valid && in_nco_ctrl.first) &&
+              (!in_nco_valid || in_nco_ctrl.read ==
+               READ_ID_W'(in_nco_ctrl.first ? reads_opened_q : reads_opened_q - 1'b1)) &&
+              (!(in_nco_valid && !in_nco_ctrl.first) || (nco_open_q && !nco_last_q)) &&
+              (!(in_nco_valid && in_nco_ctrl.first) || !nco_open_q || nco_last_q));
+      l_input_open :
+      assert (!ref_open_q || (!(in_nco_valid && in_nco_ctrl.last) &&
+                              (in_nco_valid || (nco_open_q && !nco_last_q &&
+                                                reads_opened_q == reads_in_q))));
+      l_input_closed :
+      assert ((ref_open_q || in_nco_valid || !nco_open_q || nco_last_q) &&
+              (!in_nco_valid || (in_nco_ctrl.read == READ_ID_W'(reads_in_q - 1'b1) &&
+                                 (in_nco_ctrl.last || ref_open_q))));
+      l_nco :
+      assert (nco_beats_q <= count_t'(BEAT_LIMIT) && (!nco_last_q || nco_open_q) &&
+              (nco_open_q ? (reads_opened_q == reads_ended_q + 1'b1 &&
+                             nco_read_q == READ_ID_W'(reads_ended_q)) :
+                            (reads_opened_q == reads_ended_q && nco_beats_q == '0)));
+    end
+  end
+
+  // Beats and end tokens between the NCO and the delay line's exit, youngest
+  // first. The items of a read come in beat order after those of the read
+  // before, and its end token gives the number of beats formed.
+  localparam int PIPE = FLIGHT + MARK_DELAY;
+
+  logic [PIPE-1:0] pipe_valid;
+  logic [PIPE-1:0] pipe_end;
+  logic [READ_ID_W-1:0] pipe_read[PIPE];
+  logic [BEAT_W-1:0] pipe_beat[PIPE];
+  logic pipe_ok;
+
+  always_comb begin
+    for (int stage = 0; stage < FLIGHT; stage++) begin
+      pipe_valid[stage] = flight_valid[stage];
+      pipe_end[stage] = flight_item[stage].end_token;
+      pipe_read[stage] = flight_item[stage].read;
+      pipe_beat[stage] = flight_item[stage].beat;
+    end
+    for (int stage = 0; stage < MARK_DELAY; stage++) begin
+      pipe_valid[FLIGHT+stage] = u_out.delay_valid[stage];
+      pipe_end[FLIGHT+stage] = u_out.delay_item[stage].end_token;
+      pipe_read[FLIGHT+stage] = u_out.delay_item[stage].read;
+      pipe_beat[FLIGHT+stage] = u_out.delay_item[stage].beat;
+    end
+  end
+
+  // Read number and beat count ahead of each stage, from the exit back
+  number_t pipe_read_ahead[PIPE+1];
+  count_t pipe_beats_ahead[PIPE+1];
+  logic [PIPE:0] pipe_stage_ok;
+
+  assign pipe_read_ahead[PIPE] = reads_closed_q;
+  assign pipe_beats_ahead[PIPE] = exit_beats_q;
+  assign pipe_stage_ok[PIPE] = exit_beats_q <= count_t'(BEAT_LIMIT);
+
+  for (genvar stage = 0; stage < PIPE; stage++) begin : gen_pipe
+    logic item_ok;
+
+    assign item_ok = pipe_read[stage] == READ_ID_W'(pipe_read_ahead[stage+1]) &&
+        pipe_beat[stage] == BEAT_W'(pipe_beats_ahead[stage+1]) &&
+        (pipe_end[stage] ? (ref_beats_q[pipe_read_ahead[stage+1]] == pipe_beats_ahead[stage+1] &&
+                            number_t'(pipe_read_ahead[stage+1] - reads_closed_q) <
+                            number_t'(reads_ended_q - reads_closed_q)) :
+                           pipe_beats_ahead[stage+1] < count_t'(BEAT_LIMIT));
+    assign pipe_stage_ok[stage] = !pipe_valid[stage] || item_ok;
+    assign pipe_read_ahead[stage] = pipe_read_ahead[stage+1] +
+        number_t'(pipe_valid[stage] && pipe_end[stage]);
+    assign pipe_beats_ahead[stage] = !pipe_valid[stage] ? pipe_beats_ahead[stage+1] :
+        pipe_end[stage] ? '0 : pipe_beats_ahead[stage+1] + 1'b1;
+  end
+
+  assign pipe_ok = &pipe_stage_ok && pipe_read_ahead[0] == reads_ended_q &&
+      pipe_beats_ahead[0] == nco_beats_q;
+
+  // Sector state of the read at the exit
+  number_t open_read;
+  logic open_known;
+  logic open_found;
+  count_t open_mark;
+  logic open_whole;
+  count_t open_formed;
+  count_t open_emitted;
+  logic mark_ok;
+
+  assign open_read = reads_closed_q;
+  assign open_known = reads_closed_q != reads_in_q && ref_known_q[open_read];
+  assign open_found = open_known && ref_found_q[open_read];
+  assign open_mark = ref_mark_q[open_read];
+  assign open_whole = ref_offset_q[open_read] == 3'd7;
+  assign open_formed = exit_beats_q - open_mark - 1'b1;
+  assign open_emitted = !u_out.started ? '0 :
+      open_formed > count_t'(SECTOR_BEATS) ? count_t'(SECTOR_BEATS) : open_formed;
+
+  always_comb begin
+    mark_ok = 1'b1;
+    for (int slot = 0; slot < READ_SLOTS; slot++) begin
+      if (open_known && READ_ID_W'(open_read) == READ_ID_W'(slot)) begin
+        mark_ok &= u_out.mark_valid[slot] &&
+            u_out.mark_store[slot].found == ref_found_q[open_read] &&
+            (!open_found || (u_out.mark_store[slot].beat == BEAT_W'(open_mark) &&
+                             u_out.mark_store[slot].offset == ref_offset_q[open_read]));
+      end else begin
+        mark_ok &= !u_out.mark_valid[slot] || !u_out.mark_store[slot].found;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      l_pipe : assert (pipe_ok);
+      l_mark :
+      assert (mark_ok && sync_decided_q == open_known &&
+              (!open_found || open_mark < exit_beats_q));
+      l_started : assert (u_out.started == (open_found && exit_beats_q > open_mark));
+      l_emitted :
+      assert (count_t'(u_out.emitted) == open_emitted &&
+              u_out.complete == (open_emitted == count_t'(SECTOR_BEATS)));
+      l_pending :
+      assert ((!u_out.pending_valid || (u_out.started && open_whole && open_emitted != '0 &&
+                                        u_out.exit_item.read == READ_ID_W'(open_read))) &&
+              (!(u_out.started && open_whole && open_emitted != '0 && !u_out.complete) ||
+               u_out.pending_valid) &&
+              u_out.pending_last == (u_out.pending_valid && u_out.complete));
+    end
+  end
+
+  // Output beats formed and not yet taken, oldest first: the head, the
+  // queue, the push stage and the pending beat. Each sector is whole for a
+  // closed read, and has the beats formed so far for the read at the exit.
+  localparam int PLACES = QUEUE_DEPTH + 3;
+  localparam int PENDING_PLACE = QUEUE_DEPTH + 2;
+
+  logic [PLACES-1:0] entry_valid;
+  logic [PLACES-1:0] entry_last;
+  logic [READ_ID_W-1:0] entry_read[PLACES];
+  logic entries_ok;
+
+  always_comb begin
+    logic [QUEUE_PTR_W-1:0] pointer;
+    entry_valid[0] = u_out.head_valid;
+    entry_last[0] = u_out.head.last;
+    entry_read[0] = u_out.head.read;
+    for (int place = 0; place < QUEUE_DEPTH; place++) begin
+      pointer = u_out.u_fifo.read_ptr + QUEUE_PTR_W'(place);
+      entry_valid[1+place] = QUEUE_COUNT_W'(place) < u_out.u_fifo.memory_count;
+      entry_last[1+place] = u_out.u_fifo.gen_slice[0].memory[pointer][ENTRY_LAST];
+      entry_read[1+place] = u_out.u_fifo.gen_slice[0].memory[pointer][ENTRY_READ+:READ_ID_W];
+    end
+    entry_valid[QUEUE_DEPTH+1] = u_out.push_valid;
+    entry_last[QUEUE_DEPTH+1] = u_out.push_entry.last;
+    entry_read[QUEUE_DEPTH+1] = u_out.push_entry.read;
+    entry_valid[PENDING_PLACE] = u_out.pending_valid;
+    entry_last[PENDING_PLACE] = u_out.pending_last;
+    entry_read[PENDING_PLACE] = u_out.exit_item.read;
+  end
+
+  // Read number and sector beat of each place, from the head on
+  count_t length_of[NUMBERS];
+  number_t entry_number[PLACES+1];
+  count_t entry_beat[PLACES+1];
+  logic [PLACES-1:0] entry_ok;
+
+  for (genvar read = 0; read < NUMBERS; read++) begin : gen_length
+    assign length_of[read] = expected_of(number_t'(read));
+  end
+
+  assign entry_number[0] = reads_taken_q;
+  assign entry_beat[0] = sent_q;
+
+  for (genvar place = 0; place < PLACES; place++) begin : gen_entry
+    number_t read;
+    count_t beat;
+    count_t length;
+    logic read_closed;
+
+    assign read = entry_number[place];
+    assign beat = entry_beat[place];
+    assign length = length_of[read];
+    assign read_closed = number_t'(read - reads_freed_q) < closed;
+    assign entry_ok[place] = !entry_valid[place] || (entry_read[place] == READ_ID_W'(read) &&
+        (read_closed ? (beat < length && entry_last[place] == (beat + 1'b1 == length)) :
+                       (read == reads_closed_q &&
+                        entry_last[place] == (beat + 1'b1 == count_t'(SECTOR_BEATS)) &&
+                        (entry_last[place] || beat + 1'b1 < length ||
+                         (place == PENDING_PLACE && beat + 1'b1 == length)))));
+    assign entry_number[place+1] = read + number_t'(entry_valid[place] && entry_last[place]);
+    assign entry_beat[place+1] = !entry_valid[place] ? beat : entry_last[place] ? '0 : beat + 1'b1;
+  end
+
+  assign entries_ok = &entry_ok && (entry_number[PLACES] == reads_closed_q ?
+      entry_beat[PLACES] == open_emitted :
+      (entry_number[PLACES] == reads_closed_q + 1'b1 && u_out.complete &&
+       entry_beat[PLACES] == '0));
+
+  always_comb begin
+    if (rst_n) begin
+      l_entries : assert (entries_ok);
+      l_sent : assert (sent_q < count_t'(SECTOR_BEATS));
+      l_fifo :
+      assert ((u_out.head_valid || u_out.u_fifo.memory_count == '0) &&
+              u_out.u_fifo.memory_count <= QUEUE_COUNT_W'(QUEUE_DEPTH) &&
+              u_out.u_fifo.write_ptr ==
+              u_out.u_fifo.read_ptr + QUEUE_PTR_W'(u_out.u_fifo.memory_count));
+    end
+  end
+
+`ifdef BRD_FORMAL_EQ_COVER
+  number_t done_read;
+  logic done_found;
+
+  assign done_read = reads_taken_q;
+  assign done_found = ref_known_q[done_read] && ref_found_q[done_read];
+
+  always_comb begin
+    if (rst_n) begin
+`ifdef BRD_FORMAL_EQ_COVER_REUSE
+      // Too deep for the other covers' task, so it has a task of its own
+      c_slot_reuse : cover (sector_done && ref_reused_q[done_read]);
 `else
-      c_sync_miss : cover (watch_whole && !watch_found_q && watch_ended_q);
-      c_full_sector :
-      cover (watch_whole && watch_found_q && watch_sent_q == 2'(SECTOR_BEATS - 1));
-      c_short_read : cover (watch_whole && watch_found_q && data_formed < (COUNT_W + 4)'(N_BITS));
+      c_sync_miss : cover (sector_done && !done_found && done_read != reads_ended_q);
+      c_full_sector : cover (sector_done && done_found && sent_q == count_t'(SECTOR_BEATS - 1));
+      c_short_read :
+      cover (sector_done && done_found && data_samples(
+             beats_of(done_read), ref_mark_q[done_read], ref_offset_q[done_read]) <
+             DATA_W'(N_BITS));
       c_mark_at_end :
-      cover (watch_whole && watch_found_q && watch_mark_beat_q + 1'b1 == watch_beats_q &&
-             watch_offset_q == 3'd7);
-      c_length_error : cover (watch_whole && watch_length_error_q);
+      cover (sector_done && done_found && ref_mark_q[done_read] + 1'b1 == beats_of(done_read) &&
+             ref_offset_q[done_read] == 3'd7);
+      c_length_error :
+      cover (sector_done && ref_length_error_q[done_read] && done_read != reads_ended_q);
+      c_reuse_start : cover (s_first && slot_used_q[ref_slot_q]);
 `endif
     end
   end
@@ -667,10 +947,6 @@ module brd_formal_eq_frame
 `endif
 
 `ifdef BRD_FORMAL_EQ_HANDSHAKE
-  always_ff @(posedge clk) begin
-    nco_watched_q <= 1'b0;
-  end
-
   always_comb begin
     // Nothing is offered or accepted in reset
     a_reset_ports : assert (rst_n || (!s_axis_tready && !m_axis_tvalid && !apb_pready));

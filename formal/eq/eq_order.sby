@@ -1,23 +1,32 @@
 [tasks]
+base
 check
-cover
+sectors cover
+reuse cover
 
 [options]
-check: mode bmc
-check: depth 29
+base: mode bmc
+base: depth 24
+check: mode prove
+check: depth 1
 cover: mode cover
-cover: depth 32
+sectors: depth 32
+reuse: depth 44
+reuse: skip 43
 
 [engines]
-check: abc bmc3
+base: abc bmc3
+check: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 ~cover: read_slang -f rtl/eq/brd_eq.f formal/eq/brd_eq_formal_cfg_pkg.sv formal/eq/brd_formal_eq_frame.sv --top brd_formal_eq_frame
-cover: read_slang -D BRD_FORMAL_EQ_COVER -f rtl/eq/brd_eq.f formal/eq/brd_eq_formal_cfg_pkg.sv formal/eq/brd_formal_eq_frame.sv --top brd_formal_eq_frame
+sectors: read_slang -D BRD_FORMAL_EQ_COVER -f rtl/eq/brd_eq.f formal/eq/brd_eq_formal_cfg_pkg.sv formal/eq/brd_formal_eq_frame.sv --top brd_formal_eq_frame
+reuse: read_slang -D BRD_FORMAL_EQ_COVER -D BRD_FORMAL_EQ_COVER_REUSE -f rtl/eq/brd_eq.f formal/eq/brd_eq_formal_cfg_pkg.sv formal/eq/brd_formal_eq_frame.sv --top brd_formal_eq_frame
 prep -top brd_formal_eq_frame
 memory_map
 opt_clean
+base: chformal -assert -remove c:l_*
 
 [files]
 rtl rtl
