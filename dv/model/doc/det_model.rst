@@ -25,6 +25,8 @@ Training
 
 Training writes 2^18 random bits through the channel and uses the quantized samples from bit 4 on. For each branch pattern p the mean mu(p) of the sample vector (y(k), y(k-1), y(k-2)) is measured, which the length-3 target makes exact for every pattern. The noise vector is the sample vector less its mean. For each predictor set c a second-order predictor n(k) = w1 n(k-1) + w2 n(k-2) + e(k) is fitted by least squares, and sigma(c) is the deviation of e. We add 1/12 LSB^2 to the diagonal of the noise correlation so that a clean channel never gives a zero deviation. A first-order or no predictor can be chosen in the driver. With ``alike`` the eight sets share one predictor and one deviation, fitted over the pooled noise, and every bias is zero.
 
+Training can also take given reads in place of the channel (``brd_det_train_samples``), as the equalizer's chained bench and error-rate study have equalized samples to train on. Each read gives its patterns from bit 4 on, so no pattern spans two reads, and the sums of all reads are taken before the fit.
+
 The float model keeps the filter f(c) = (1, -w1, -w2) / sigma(c), the means and the biases ln sigma(c) - min ln sigma. Its branch metric, in nats, is
 
   BM(p, k) = (f(c) . y(k) - f(c) . mu(p))^2 / 2 + ln sigma(c) - min ln sigma
@@ -76,6 +78,7 @@ entry point                                                        effect
 ``brd_det_dpi_param_word(set, offset, word)``                      writes GAIN (0x00C), SET[c] (0x100 + 4c) or MEAN[p] (0x200 + 4p)
 ``brd_det_dpi_param_read(set, offset)``                            reads the same words
 ``brd_det_dpi_train(set, seed, snr_centi_db, alike)``              trains and quantizes a set at that SNR
+``brd_det_dpi_train_slots(set, first_slot, slots, n_bits)``        trains and quantizes a set on bits and samples 0 to n_bits - 1 of those sector slots
 ``brd_det_dpi_channel(slot, seed, snr_centi_db, n_bits, kind)``    fills a buffer with bits and samples
 ``brd_det_dpi_set_bit``, ``set_sample``, ``bit``, ``sample``       single bits and samples of a buffer
 ``brd_det_dpi_detect(slot, set, n_samples)``                       runs the fixed-point detector, returns the number of beats
