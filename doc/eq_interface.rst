@@ -258,7 +258,7 @@ The reset values that depend on parameters are TARGET0 = TARGET2 = 5 * 2^(OUT_W 
 
 Sampling at the first beat. FREQ_INIT, LOOP_GAIN, TARGET, ZPS, MODE, SYNC_PATTERN, SYNC_CTRL, LMS and READ_BEATS_MAX steer a read with the values they hold in the cycle its first beat is accepted. A write whose access phase is in that cycle takes effect at the edge that ends it, so it steers the next read.
 
-COEF_LOAD. A write of CTRL with COEF_LOAD in access cycle t makes a load pending from cycle t + 1. The first read whose first beat is accepted while it is pending takes the shadow (COEF[i]) as it is in that cycle, and the load is no longer pending from the next cycle. A COEF_LOAD in the cycle of a first beat goes to the next read. A COEF_LOAD while one is pending is accepted and changes nothing. Shadow writes are allowed at any time.
+COEF_LOAD. A write of CTRL with COEF_LOAD in access cycle t makes a load pending from cycle t + 1. The first read whose first beat is accepted while it is pending takes the shadow (COEF[i]) as it is in that cycle, and the load is no longer pending from the next cycle. A COEF_LOAD in the cycle of a first beat goes to the next read. A COEF_LOAD while one is pending is accepted and changes nothing, except in the cycle of a first beat: that read takes the pending load, and the new one stays pending for the next read. Shadow writes are allowed at any time.
 
 Timing. The read data and PSLVERR of an access are formed in its setup phase and held for its access phase, so a read returns the value the register holds in the setup cycle. A write takes effect at the clock edge that ends its access phase.
 
