@@ -989,3 +989,24 @@ The Verilator builds compile on four jobs each (``HEAVY_ITEM_JOBS``), and no mor
 Coverage runs as ``make coverage`` does, with the same builds, runs and report, but every build and every run is an item of its own. A build does not wait for the others, and its runs start as soon as it is done. The run list is written once before any item starts. Besides its own checks, the report fails when a line of the list left no counts, so a failed coverage run fails its own item and, when it left no counts, the report too.
 
 At the end ``make ci`` prints every failed item with the last lines of its log, then one line for each stage and one for the whole run, and then the closing line ``N passed, M failed``. A stage line gives the number of items, the wall time from the first start to the last end of the stage's items, the sum of their item times and the CPU time of the items and everything they ran. Stages overlap, so their wall times add up to more than the total, which runs from the start of ``make ci`` to the end of its last item.
+
+Run time
+~~~~~~~~
+
+The whole ``make ci`` in this order has not yet been timed on an idle machine. Its parts were run on the shared 8-core machine at a load average of 30 to 56, with ``JOBS=3``, where an item gets a small share of a core. The figures below are therefore CPU seconds of the items and everything they ran, which the load changes far less than their wall time.
+
+=========================================================  ==========================
+items                                                      CPU each
+=========================================================  ==========================
+top-level test at the shipped size                         44 to 74 s
+top-level test at a smaller size                           17 to 33 s
+unit test                                                  5 to 14 s
+simulator build                                            4 to 6 s
+mutant                                                     12 to 27 s, one 106 s
+detector mutants 30 and 34, proved by a miter              324 s and 331 s
+proof, cover or planted run                                2 to 205 s
+Verilator build of the engine bench at ``tb_s6_w64.f``     117 s
+equalizer's coverage (5 builds, 41 runs, report)           653 s in all
+=========================================================  ==========================
+
+The rows come from every ninth item of the stages other than coverage (43 items and the 18 builds they wait for, 1,224 CPU-seconds in all), from the equalizer's part of the coverage items, whose report passed with 242 of 242 cover points hit and 8 waived, and from a ``make ci`` run that was stopped after 35 minutes. In the sample the proof sched_contract reached its 300 s limit undecided, and in the stopped run the decoder's coverage build at the shipped size reached its limit of 1,800 s while it compiled on two jobs. Both count as failures, and both passed in earlier runs at a lower load. With the coverage figures of the decoder and the detector above and the number of items of each kind, we estimate 13,000 to 16,000 CPU-seconds for the whole run, which eight cores cannot finish in less than 27 to 34 minutes. The longest chain, the decoder's coverage build at the shipped size followed by its ``reset_mid`` run, takes about 11 minutes on an idle machine, so the run is bound by its total work and not by that chain. These are estimates from the parts named here, not a measurement of ``make ci``.
