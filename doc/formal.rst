@@ -564,41 +564,74 @@ The proved rules are also assertions of the bound checkers: the brd_det_out chec
 Equalizer proofs
 ----------------
 
-The framing, sector order, credit, port and loop rules of brd_eq_top are proved at an equalizer configuration small enough for the solvers: ADC_W = 6, OUT_W = 6, N_TAPS = 6, INTERP_TAPS = 4 and N_BITS = 16, set in ``formal/eq/brd_eq_formal_cfg_pkg.sv``. A sector then has two output beats. Every read takes its READ_BEATS_MAX from a free register value of 1 to 4, so reads end on tlast or at one to four beats without it, and the mode beat counts do not enter, because the mark search is a free input. The wrappers are in ``formal/eq/`` and the proofs are listed in ``formal/eq/eq_formal.mk``, which ``formal/formal.mk`` includes and which also lets the runs find their ``.sby`` files in ``formal/eq``. The rows of their deliberate test bugs are in the same table as the others.
+The framing, sector order, credit, port and loop rules of brd_eq_top are proved at an equalizer configuration small enough for the solvers: ADC_W = 6, OUT_W = 6, N_TAPS = 6, INTERP_TAPS = 4 and N_BITS = 16, set in ``formal/eq/brd_eq_formal_cfg_pkg.sv``. A sector then has two output beats. Every read takes its READ_BEATS_MAX from a free register value of 1 to 4, so reads end on tlast or at one to four beats without it. The wrappers are in ``formal/eq/`` and the proofs are listed in ``formal/eq/eq_formal.mk``, which ``formal/formal.mk`` includes and which also lets the runs find their ``.sby`` files in ``formal/eq``. The rows of their deliberate test bugs are in the same table as the others.
 
-The datapath is cut as for the detector. ``formal/eq/brd_formal_eq_frame.sv`` keeps brd_eq_in and brd_eq_out and replaces the rest by models that keep the rules of the units they stand for:
-
-* The NCO takes the beats of one read at a time and none after the read's last beat until its end token, forms beats only once a beat of the read is in, sends the end token only after the last beat is in, and issues a beat or the token only against a credit. Beat m carries its number and the end token the number of beats formed. Whether and when it takes a beat, forms a beat or sends the token is free, up to four beats a read.
-* Every issued beat or token reaches ``fir_units_valid`` 8 cycles later, the latency at this configuration (two issue stages, two interpolator stages and the four-stage FIR). The samples are free.
-* The mark search gives one outcome a read in the cycle the deciding beat leaves the delay line of brd_eq_out, as brd_eq_sync does: found at a beat with any offset, missed at a beat, or missed at the end token when the read has none yet. Which beat decides is free.
-* The LMS read-back set of a read that found its mark comes at a free time from the cycle its outcome is known until its slot is released, at most once.
-
-``formal/eq/brd_formal_eq_loop.sv`` drives brd_eq_nco with free input beats, parameters, ZPS results, credits and LMS progress. The timing errors are free under the ordering rule of brd_eq_ted: while the loop is set up for a read or runs it, every error that carries the read's slot is an error of that read, of a beat already issued, in beat order and one a beat. Errors of other slots, and all errors while the loop is idle, are free. A read forms fewer than 2^17 - 1 beats, because READ_BEATS_MAX is at most 65,535 and T is at least 15/16, so the proof assumes that the beat counter never reaches its top value.
+``formal/eq/brd_formal_eq_frame.sv`` holds brd_eq_in, brd_eq_out, brd_eq_interp and brd_eq_fir as RTL for eq_order, eq_credit and eq_handshake, and eq_handshake adds brd_eq_regs and brd_rst_sync. ``formal/eq/brd_formal_eq_loop.sv`` holds brd_eq_nco. All four proofs are unbounded.
 
 ==============  ==============  ==========================================================  ======================  =========
 proof           units           what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-eq_loop         brd_eq_nco      the step into beat m takes the error of beat m - D_T of     k-induction, 3 steps,   120 s
-                                the loop's own read with its value, no error of another     unbounded
+eq_loop         brd_eq_nco      the step into beat m takes the error of beat m - D_T of     k-induction, 3 steps    234 s
+                                the loop's own read with its value, no error of another
                                 read enters the error queue, and no queued error is taken
                                 by the step of another beat
-eq_order        brd_eq_in,      every accepted input beat reaches the NCO with the slot,    bounded, 29 cycles      94 s
-                brd_eq_out      first, last and length error flags of a reference
-                                framing (tlast, or beat READ_BEATS_MAX - 1 without it),
-                                no output beat leaves without an open read, the sector of
-                                a read leaves after those of all earlier reads with the
-                                read's tag on every beat and tlast after exactly the beats
-                                of its outcome, and a held beat stays offered with its tag
-eq_credit       brd_eq_in,      the output queue is never written when full, at most 64     k-induction, 2 steps,   26 s
-                brd_eq_out      credits are taken, and every credit taken is a beat or      unbounded
+eq_order        brd_eq_in,      every accepted input beat reaches the NCO with the slot,    k-induction, 1 step     197 s
+                brd_eq_out,     first, last and length error flags of a reference
+                brd_eq_interp,  framing (tlast, or beat READ_BEATS_MAX - 1 without it),
+                brd_eq_fir      every output beat belongs to the oldest read whose sector
+                                has not left and carries its tag, tlast comes after
+                                exactly the beats of the read's outcome, and a held beat
+                                stays offered with its tag, in every cycle and for every
+                                read, a read that reuses a parameter slot included
+eq_credit       same as         the output queue is never written when full, at most 64     k-induction, 2 steps    96 s
+                eq_order        credits are taken, and every credit taken is a beat or
                                 token in flight, a formed beat waiting or pushed, or a
                                 beat in the queue
-eq_handshake    brd_eq_in,      s_axis_tready, m_axis_tvalid and apb_pready are low in      k-induction, 2 steps,   5 s
-                brd_eq_out,     reset, and an offered beat that is held keeps its data and  unbounded
-                brd_eq_regs     tlast while it is offered, with reset asserted at any time
+eq_handshake    same, with      s_axis_tready, m_axis_tvalid and apb_pready are low in      k-induction, 2 steps    8 s
+                brd_eq_regs     reset, and an offered beat that is held keeps its data and
+                                tlast while it is offered, with reset asserted at any time
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are those of ``make formal-<name>`` on the shared machine with other work running.
+The times are wall-clock times of the check tasks (``make formal-<name>``) on the shared 8-core machine at a load of 40 to 50. The covers of eq_order and eq_credit took 360 s and 413 s there, so those two proofs have a wall-clock limit of 900 s and the other two keep theirs (600 s and 300 s).
+
+Units cut to models
+~~~~~~~~~~~~~~~~~~~
+
+Every unit that a wrapper leaves out is replaced by free inputs. Where a free input could do what the real unit never does, the wrapper holds it to the unit's rule, and that rule is a cut: the proof holds only as far as the real unit keeps it. The table lists every cut of the four proofs and what checks the rule outside them. A free input without a rule (the samples, the coefficient set, the register values) is no cut, because it allows every value the unit could give.
+
+==========================  ========================================================  ====================  ====================================================
+unit                        rule the free inputs are held to                          proofs                checked outside the proofs
+==========================  ========================================================  ====================  ====================================================
+brd_eq_nco                  it takes the beats of one read at a time and none after   eq_order, eq_credit,  the brd_eq_nco checker asserts the issue only
+                            the read's last until its end token, forms beats only     eq_handshake          against a credit and the record order (beats 0 to M
+                            once a beat of the read is in, at most 4 a read (24 in                          - 1 of a read, then its end token with M). The rest
+                            eq_credit), sends the end token only after the last beat                        is argued.
+                            is in, issues only against a credit, and gives beat m
+                            the number m and the end token the number of beats
+                            formed
+issue stages of brd_eq_nco  every beat or token reaches brd_eq_interp two cycles      eq_order, eq_credit,  argued from the two registers of the issue path
+                            after its issue, in order                                 eq_handshake
+brd_eq_sync                 one outcome a read, in the cycle its deciding beat or     eq_order, eq_credit,  brd_eq_formal_rules_checker asserts that every
+                            token leaves the delay line of brd_eq_out: found at a     eq_handshake          outcome comes as its beat or token leaves the delay
+                            beat with any offset, missed at a beat, or missed at the                        line, with that item's slot and beat, and never as
+                            end token when the read has none yet                                            found at an end token. That a read has exactly one
+                                                                                                            outcome is argued.
+brd_eq_zps                  no result (``zps_out_valid`` low)                         eq_order, eq_credit,  nothing, because its results only write the phase
+                                                                                      eq_handshake          and delta that the registers read back, which no
+                                                                                                            proved rule reads
+brd_eq_ted                  while the loop is set up for a read or runs it, every     eq_loop               argued. The brd_eq_nco checker asserts the result
+                            error that carries the read's slot is an error of that                          (each step takes TE(m - D_T) of the loop's own
+                            read, of a beat already issued, in beat order and one a                         read), not the rule.
+                            beat
+beat counter of brd_eq_nco  never reaches its top value, 2^17 - 1                     eq_loop               argued: READ_BEATS_MAX is at most 65,535 and T at
+                                                                                                            least 15/16, so a read forms fewer beats
+reset                       asserted in the first cycle only                          eq_loop, eq_order,    eq_handshake takes a reset at any time, for the port
+                                                                                      eq_credit             rules only
+==========================  ========================================================  ====================  ====================================================
+
+The register values are free in every cycle in eq_order and eq_credit, with READ_BEATS_MAX from 1 to 4. That limit and the limit of beats a read in the NCO model are part of the configuration, not cuts.
+
+Earlier forms of these proofs had more cuts, which are gone. The interpolator and the FIR were a fixed delay of 8 cycles, and they are now RTL, with free samples, phases and coefficient set. The LMS read-back was a model, and brd_eq_out now takes each coefficient set with its beat from brd_eq_fir, so it has no such port. eq_order had only one free bit of the tag and a queue of eight entries, and now all 16 bits of the tag are free and the queue has its 64 entries.
 
 Loop error order
 ~~~~~~~~~~~~~~~~
@@ -608,16 +641,47 @@ A free input picks one timing error at the port, of any read. The wrapper notes 
 Sector order
 ~~~~~~~~~~~~
 
-A reference framing in the wrapper splits the input stream into reads as :doc:`eq_interface` defines them and gives each read the next slot in turn. eq_order asserts that brd_eq_in hands every accepted beat to the NCO with exactly those flags. A free input picks one read at its first beat. The wrapper notes its tag and counts the reads open ahead of it at the NCO and at the output, follows its beats through the NCO model and the delay line, and notes its outcome. When all sectors ahead of it have left, every output beat must carry its tag, and the beat with tlast must be number max(1, ceil(n / 8)) of the sector, at most N_BITS / 8, for a read that found its mark (n the data samples formed), or the first beat for a miss. Since any read can be picked and tags are free, no sector is lost, repeated or taken out of order. Only one bit of the tag is free, because brd_eq_in copies the tag bit by bit.
+A reference framing in the wrapper splits the input stream into reads as :doc:`eq_interface` defines them and gives each read the next slot in turn. eq_order asserts that brd_eq_in hands every accepted beat to the NCO with exactly those flags.
 
-At two beats a sector and at most four reads in flight (one a parameter slot each) the output queue never holds more than eight beats. The order proof therefore runs with a queue of eight entries and its head (a defparam of the wrapper on ``u_out.u_fifo.DEPTH``) and asserts that the queue is never written when full. Up to that point the queue of 64 entries behaves alike, because both are the same module and neither fills.
+For the sectors we number the reads modulo 8 and count them at six points: in at the first input beat, opened and ended at the NCO, closed as the end token leaves the delay line, taken with the last beat of the sector, and freed with the slot. Under the number of each read the wrapper keeps the tag of its first beat, the beats the NCO formed and the mark outcome. At every output beat the proof asserts that a read is open and that the beat carries the tag of the oldest read not yet taken. It also asserts that the read's outcome is known and that tlast comes on beat max(1, ceil(n / 8)) of the sector, at most N_BITS / 8, for a read that found its mark (n the data samples formed after the mark), or on the first beat for a miss. For example, a read whose mark ends at sample 2 of beat 1 of four formed beats has n = 32 - 1 - 10 = 21, so its sector has three beats, cut to the two of N_BITS = 16. So no sector is lost, repeated or taken out of order, and none carries the tag of another read, also when its slot was used before.
 
-eq_order is bounded at 29 cycles. PDR ran 15 minutes with the queue of 64 entries and 14 minutes with the queue of eight without closing, and bounded model checking slows to minutes a cycle past about 30 cycles. An unbounded proof needs lemmas on the queue contents (the read and sector of every entry), which we have not written. The covers reach the sector of a sync miss, of a read closed at READ_BEATS_MAX without tlast, of a short read, of a read whose mark ends its last formed beat, and a full sector, each for the picked read at steps 21 to 23. The first sector can leave 21 cycles after reset, and a slot is released only after its sector, so the bound does not reach the sector of a read that reuses a slot. That step is argued from the slot release rule and checked in simulation by the sector queue of the brd_eq_out checker. Two more faults, each tried once on a copy in the same way, fail the bounded proof too: a read not closed at READ_BEATS_MAX (``a_in_frame`` at step 2) and a sector closed after its first beat (``a_sector_beats`` at step 22).
+The proof closes by k-induction at one step with the lemmas below, so it holds in every cycle after reset and for every read, whatever reads came before it. Each lemma is an assertion of the wrapper.
+
+==========================================  =============================================================================
+lemmas                                      what they state
+==========================================  =============================================================================
+l_in_frame                                  brd_eq_in frames the stream as the reference does
+l_counts, l_release                         at most four reads are in flight, the six counts keep their order, a read is
+                                            freed in the cycle it is both closed and taken, and a release names the slot
+                                            of the oldest read
+l_slots                                     the busy, closed and taken flags of every slot and the tag it holds are those
+                                            of the read in flight that owns it, a closed read knows its outcome and a
+                                            read behind the exit does not
+l_stage, l_input_open, l_input_closed,      the input stage and the NCO model hold the newest reads, with a first beat
+l_nco                                       waiting in the stage or taken by the NCO
+l_pipe                                      every beat and end token from the issue to the exit of the delay line (the
+                                            issue stages, the interpolator, the FIR and the delay line) carries the read
+                                            and beat number that the items ahead of it give, and every end token the beats
+                                            formed
+l_mark, l_started, l_emitted, l_pending     the outcome store and the sector state of brd_eq_out (started, beats formed,
+                                            complete and the pending beat) follow the outcome and the beats of the read
+                                            at the exit
+l_entries, l_sent, l_fifo                   every formed beat not yet taken, from the head through the queue and the push
+                                            stage to the pending beat, belongs to the read that the tlast beats ahead of
+                                            it give, a closed read has its whole sector there, and the read at the exit
+                                            has one beat for each beat it formed
+==========================================  =============================================================================
+
+The check task runs smtbmc with bitwuzla, which closed the induction in 88 s in a trial on the loaded machine, where yices had taken 629 s. The base task, a bounded run of 24 cycles without the lemmas, reaches the first sector (21 cycles after reset), so that the deliberate test bug fails a property with a trace.
+
+The proof runs with the output queue of 64 entries that brd_eq_out has. By l_entries it never holds more than two beats for each of at most four reads, so it is never written when full (``a_queue_room``).
+
+The sectors task of the covers reaches the sector of a sync miss and of a read closed at READ_BEATS_MAX without tlast at step 21, of a short read and of a read whose mark ends its last formed beat at step 22, and a full sector at step 23. It also reaches the first beat of a read into a slot that an earlier read used (step 22). The reuse task reaches the sector of such a read leaving at step 43. It checks only from step 43 on (sby's ``skip``), because the solver spent over nine minutes on step 40 without an answer. A trace that reaches the sector at step k can wait one more cycle at the start, so the skip hides no earlier reach that a later step would not show. Two more faults, each tried once on a copy against the earlier bounded form of this proof, failed it too: a read not closed at READ_BEATS_MAX (``a_in_frame`` at step 2) and a sector closed after its first beat (``a_sector_beats`` at step 22).
 
 Credit
 ~~~~~~
 
-eq_credit runs the same wrapper with sectors of 128 bits (16 beats) and up to 24 beats a read, so that four reads in flight can take all 64 credits. It proves by k-induction at 2 steps that the credit count equals the beats and tokens in flight and in the delay line, plus a formed beat waiting for its push, the push stage, the queue and its head, that the NCO sees a credit only while the count is below 64, and that the queue is never written when full. The queue holds 64 entries and its head, so the credit keeps one entry spare. Its base task runs 30 cycles without the lemmas. Every credit is one issued beat or token, so the cover needs at least 64 issues and is reached at step 73. Its search skips the first 70 steps (sby's ``skip``), because checking each of them for the cover took 12 minutes on the loaded machine, against about 3 minutes with the skip.
+eq_credit runs the same wrapper with sectors of 128 bits (16 beats) and up to 24 beats a read, so that four reads in flight can take all 64 credits. It proves by k-induction at 2 steps that the credit count equals the beats and tokens from the issue to the exit of the delay line, plus a formed beat waiting for its push, the push stage, the queue and its head, that the NCO sees a credit only while the count is below 64, and that the queue is never written when full. The queue holds 64 entries and its head, so the credit keeps one entry spare. Its base task runs 30 cycles without the lemmas. Every credit is one issued beat or token, so the cover needs at least 64 issues and is reached at step 73. Its search skips the first 73 steps (sby's ``skip``). With the interpolator and the FIR as RTL, a search that skipped 70 steps was still at step 72 after 600 s, and with the skip of 73 it took 413 s. As for the reuse cover, a trace can wait at the start, so a later reach shows any earlier one.
 
 Ports
 ~~~~~
@@ -630,10 +694,10 @@ Deliberate test bugs and covers
 ==============  ==============================================================  ===============================================
 proof           deliberate test bug                                             verdict on the copy
 ==============  ==============================================================  ===============================================
-eq_loop         the loop steps beat m with the error of beat m - D_T + 1        fails, ``a_no_other`` at step 35
-eq_order        a read's slot is freed at its close before its sector is taken  fails, ``a_sector_tag`` at step 21
-eq_credit       every beat leaving the delay line gives its credit back,        fails, ``a_credit_bound`` at step 22 of the
-                formed or not                                                   base task
+eq_loop         the loop steps beat m with the error of beat m - D_T + 1        fails, ``a_no_other`` at step 35 of the base task
+eq_order        a read's slot is freed at its close before its sector is taken  fails, ``a_sector_tag`` at step 21 of the base task
+eq_credit       every beat leaving the delay line gives its credit back,        fails, ``a_credit_bound`` at step 22 of the base task
+                formed or not
 eq_handshake    ``s_axis_tready`` is high in reset, where the slots read as     fails, ``a_reset_ports`` at step 0
                 free
 ==============  ==============================================================  ===============================================
@@ -643,9 +707,9 @@ proof           covers reached
 ==============  ==========================================================================================================
 eq_loop         the step into beat 32 takes the picked error (step 36), and an error of another slot arrives while the loop
                 runs (step 4)
-eq_order        the picked read's sector leaves after a sync miss (step 21), after a close at READ_BEATS_MAX without tlast
-                (step 21), as a short read (step 22), with the mark at the end of its last formed beat (step 22), and in
-                full (step 23)
+eq_order        the sector of a sync miss and of a read closed at READ_BEATS_MAX without tlast (step 21), of a short read
+                and of a read whose mark ends its last formed beat (step 22), a full sector (step 23), the first beat of a
+                read into a slot used before (step 22), and the sector of such a read (step 43, reuse task)
 eq_credit       the NCO holds a beat for want of credit with all 64 credits taken (step 73)
 eq_handshake    a held beat is taken (step 24), a reset meets an offered beat (step 24), and an input beat is taken in the
                 first cycle after that reset (step 27)
@@ -654,11 +718,7 @@ eq_handshake    a held beat is taken (step 24), a reset meets an offered beat (s
 What is argued only
 ~~~~~~~~~~~~~~~~~~~
 
-* The models of the NCO, the datapath latency, the mark search and the LMS read-back in eq_order and eq_credit, and the ordering rule of the timing errors in eq_loop. In simulation the brd_eq_nco checker asserts that each step takes TE(m - D_T) of the loop's own read, and brd_eq_formal_rules_checker that the mark outcome comes as its deciding beat or token leaves the delay line. The other rules of the models are not asserted.
-* eq_order beyond 29 cycles, and with it the reuse of a slot, as said above.
-* The 8-cycle latency of the model. The credit count does not depend on it, and the order of the items does not change with it.
-* The bound on the beats of a read that eq_loop assumes, as said above.
-* That the queue of eight entries stands for the queue of 64, as said above, and that one tag bit stands for all.
+* The rules of the cuts in `Units cut to models`_, each as far as its last column says.
 * Everything is proved at the formal configuration only, the credit at sectors of 128 bits.
 
 The proved rules are also assertions of the bound checkers. The brd_eq_out checker asserts the output hold with tuser, the sector order by tag, the queue bound and the credit bound, the brd_eq_in checker the framing and the reset rule of ``s_axis_tready``, the port checker the reset rules of all three ports, and the brd_eq_nco checker the loop error. ``dv/eq/checkers/brd_eq_formal_rules_checker.sv`` adds the sector length of every read from its outcome and formed beats, the credit count, the full queue and the timing of the mark outcome. It is bound through ``dv/eq/checkers/checkers.f`` in the top-level tests, and it passed the top-level events test (seed 2) in the simulator. The back testbench has a file list of its own without it. We ran that testbench once with the checker added to a copy of its list (seeds 1 and 2), and it passed.

@@ -1,5 +1,5 @@
 // Read framing, sector order, credit and handshake proofs of brd_eq_in and
-// brd_eq_out, with the NCO, the datapath and the mark search as free inputs
+// brd_eq_out, with the NCO and the mark search as free inputs
 module brd_formal_eq_frame
   import brd_eq_pkg::*;
   import brd_eq_formal_cfg_pkg::*;

@@ -10,7 +10,7 @@ check: mode prove
 check: depth 2
 cover: mode cover
 cover: depth 76
-cover: skip 70
+cover: skip 73
 
 [engines]
 base: abc bmc3
