@@ -534,13 +534,14 @@ summary:
 
 # Expected item times for the order of later runs, from the item lines of
 # make ci logs (the one that .ci/run writes unless CI_LOG names others, a
-# later log winning)
+# later log winning). A failed item can stop early or at a limit, so only the
+# passed and the known ones count.
 CI_LOG ?= $(BUILD_DIR)/ci.log
 ci-times:
 	$(call need_files,$(CI_LOG))
 	{ echo "# Wall seconds and label of make ci items, tab-separated, written by make ci-times from the"; \
 	  echo "# item lines of make ci logs. Only the start order of the items depends on it."; \
-	  cat $(CI_LOG) | sed -nE -e 's/^(PASS|FAIL) (.*) \(([0-9]+) s(, .*)?\)$$/\3\t\2/p' \
+	  cat $(CI_LOG) | sed -nE -e 's/^PASS (.*) \(([0-9]+) s\)$$/\2\t\1/p' \
 	    -e 's/^KNOWN (.*) \((PASS|FAIL).*, ([0-9]+) s\)$$/\3\t\1/p' | \
 	    awk -F'\t' '{ seconds[$$2] = $$1 } END { for (label in seconds) printf "%d\t%s\n", seconds[label], label }' | \
 	    sort -t$$'\t' -k1,1nr -k2,2; \
