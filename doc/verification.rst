@@ -980,7 +980,7 @@ proofs         every proof of ``make formal``, its cover and its deliberate test
 mutants        every row of the three mutant tables
 =============  ==========================================================================================
 
-A line of ``dv/tests/known_issues.list`` marks the item of the same line (a top-level line, or a bench line of the unit lists) or the equalizer mutant it names. Such an item runs as usual but counts apart, and a known line that no list holds gets an item of its own.
+A line of ``dv/tests/known_issues.list`` marks the item of the same line (a top-level line, or a bench line of the unit lists) or the equalizer mutant it names. Such an item runs as usual but counts apart, and a known line that no list holds gets an item of its own. A coverage run is never marked known, so a known line that ``make coverage`` also runs fails its coverage item, and the report too when the run leaves no counts. No line of the list is run by coverage at present.
 
 An item waits only for what it needs. A top-level test waits for the build of its configuration, a unit test for the build of its bench and file list, a coverage run for its Verilator build and the coverage report for every coverage run. The mutants build their own copies of the RTL and wait for nothing. Among the items that are ready, make starts them in the order that ``scripts/ci_order.py`` gives. It ranks each item by the longest chain of expected time that the item starts, which is its own time plus the longest chain among the items that wait for it. The expected times are in ``.ci/item_times.txt``, which ``make ci-times`` writes from the item lines of ``make ci`` logs (``build/ci.log`` of ``.ci/run`` unless ``CI_LOG`` names others), taking only items that passed or are known issues. An item that the file does not name gets a default for its stage, and a coverage run that it does not name gets twice the time of the same line in the simulator. The present file comes from runs on the loaded machine, so only the ratios of its times mean anything. So the decoder's coverage build at the shipped size starts first, because the longest coverage runs wait for it, and the detector mutants that a miter proves and the longest proofs follow. The file changes only the order, never a verdict.
 
