@@ -192,7 +192,8 @@ endtask
 
 // Commits and shadow writes while a commit is pending. The output is held
 // from the middle of the first sector, so its windows stay in flight on the
-// idle bank until the checks are done.
+// idle bank until the checks are done. A last commit waits with the input
+// stopped and the output ready.
 task automatic test_commit_pending();
   brd_det_tb_sector earlier;
   param_words_t second_set;
@@ -232,7 +233,31 @@ task automatic test_commit_pending();
   apb_write(REG_GAIN, {20'h0, 4'd2, 8'd77});
   apb_write(REG_CTRL, CTRL_COMMIT | CTRL_CLEAR);
   send(short_sector(random_beats_between(2, SECTOR_BEATS - 1)));
+  wait_done();
+  commit_after_input_stops();
   finish_test();
+endtask
+
+// A full sector at the input's full rate with the output always ready. A
+// commit in its middle copies at once, so its windows stay on the bank that
+// is now idle, and a second commit waits for them with the input stopped at
+// the sector's end.
+task automatic commit_after_input_stops();
+  brd_det_tb_sector last;
+  idle_pct = 0;
+  sink_mode = SINK_READY;
+  last = full_sector();
+  send(last);
+  wait_started(last, SECTOR_BEATS / 2);
+  wait_not_pending();
+  apb_write(REG_CTRL, CTRL_COMMIT);
+  apb_write(REG_GAIN, {20'h0, 4'd3, 8'd90});
+  apb_write(REG_CTRL, CTRL_COMMIT);
+  wait_done();
+  $display("last beat in cycle %0d, out in cycle %0d, copy in cycle %0d", last.last_in_cycle,
+           last.last_out_cycle, copy_cycle);
+  if (copy_cycle <= last.last_in_cycle) test_fail("the commit copied before the input stopped");
+  sink_mode = SINK_RANDOM;
 endtask
 
 // Every register after reset, then legal and refused writes of every kind
