@@ -226,7 +226,7 @@ peak memory of a layout stage         8.7 GB (detailed routing)                 
 
 The slacks are those of the final report, on wires extracted with the platform's rules. The worst setup endpoint at WC is ``minimum_s5`` of ``gen_lane[7].u_retire`` in brd_vnu, and at BC the register of ``apb_pslverr``. The worst hold endpoint at BC is write-data pin ``wd_in[69]`` of row-state lane 4, and at WC a pipeline register of brd_vnu. Hold buffers were inserted in four rounds: 14 in the floorplan, 3,053 after clock tree synthesis, 798 on the global routes and 167 by the repair after detailed routing. Detailed routing ended with no violation, and the repair after it kept its first round.
 
-The figures come from ``make pnr`` with ``JOBS=4`` on the RTL as it ships, with the setting of ``syn/pnr/config.mk`` that has every step estimate wires from the extraction rules, on a shared 8-core machine where other jobs ran at the same time. The peak memory is that of the flow's stage log. The release layout, with the platform's wire values, was clean as well, with setup +232.9 ps at WC, hold +22.0 ps at BC, 16,125 hold buffers and 1,687 s of layout stages on eight threads. Its routed netlist was proved equivalent to the RTL (``make equiv-routed``), and the routed netlist of this layout has not been checked.
+The figures come from ``make pnr`` with ``JOBS=4`` on the RTL as it ships, with the setting of ``syn/pnr/config.mk`` that has every step estimate wires from the extraction rules, on a shared 8-core machine where other jobs ran at the same time. The peak memory is that of the flow's stage log. The release layout, with the platform's wire values, was clean as well, with setup +232.9 ps at WC, hold +22.0 ps at BC, 16,125 hold buffers and 1,687 s of layout stages on eight threads. Its routed netlist was proved equivalent to the RTL (``make equiv-routed``), and so was the routed netlist of this layout (see Equivalence and gate-level runs).
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
@@ -267,7 +267,7 @@ An x of the RTL is free in both jobs, so the netlist must agree whatever value i
 * the ``mixed`` test of the top-level testbench (seed 15), with every output beat and status compared bit for bit with the C model. The testbench and its cover points probe two ports of ``brd_term`` (``term_sched_start`` and ``term_sched_stop``), which the flat netlist does not have. The gate-level build binds a stand-in named ``u_term`` into ``brd_top`` that holds both low (``dv/gls/brd_gls_term_probe.sv``), so the testbench runs unchanged, but the tests that wait for these pulses (``reg_decode`` and the performance runs) cannot run on a netlist.
 * ``dv/gls/brd_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LIMIT in the first cycle out of reset and then streams one sector of random symbols through the block, with its output taken at once. In every cycle from the first after the synchronizer releases until the end of the run it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known. In reset it checks that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. The data registers have no reset, so ``m_axis_tdata`` is unknown in the first cycle out of reset, and the run fails if it is not, because it would then not have started from unknown values.
 
-The runs below were made on a shared 8-core machine with at most four threads each. Every run is of the RTL as it ships, on the commit that the clean layout was made on. The routed netlist is that of the clean layout above, checked in the same clone right after ``make pnr``, and the gate-level runs took the netlist that this ``make pnr`` synthesized.
+The runs below were made on a shared 8-core machine with at most four threads each, all of them on the RTL as it ships. The routed rows are from the layout of the results above. The other rows were run on commit 2c87a7f, the commit of the release layout, in its clone right after its ``make pnr``, and the gate-level runs took the netlist that this ``make pnr`` synthesized.
 
 =======================================  ============================  ==============================  ===============  =====================
 run                                      netlist                       result                          run time         make target
@@ -275,14 +275,16 @@ run                                      netlist                       result   
 synthesis of the shipped size            Z = 304, P = 16               1,078,413 cells                 388 s of CPU     ``make equiv``
 equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  696 s, 9.8 GB    ``make equiv``
 equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  598 s, 9.5 GB    ``make equiv``
-equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   224 s, 8.7 GB    ``make equiv-routed``
-equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   325 s, 9.0 GB    ``make equiv-routed``
+equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   742 s, 8.7 GB    ``make equiv-routed``
+equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   1,729 s, 9.1 GB  ``make equiv-routed``
 synthesis of Z = 32, P = 8               Z = 32, P = 8                 440,508 cells                   about 200 s      ``make pnr``
 top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    34 s             ``make gls``
 control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      21 s             ``make gls``
 =======================================  ============================  ==============================  ===============  =====================
 
-The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 28 minutes from synthesis to the last verdict, on commit 2c87a7f of main, the commit of the clean layout. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. ``make gls`` found the netlist of ``make pnr`` up to date and ran it without synthesizing again, and the whole target took 55 s. ``make equiv-routed`` took 551 s for both jobs. The synthesis time is the run time of ``make pnr`` less that of its layout stages.
+The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 28 minutes from synthesis to the last verdict, on commit 2c87a7f of main, the commit of the clean layout. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. ``make gls`` found the netlist of ``make pnr`` up to date and ran it without synthesizing again, and the whole target took 55 s. The synthesis time is the run time of ``make pnr`` less that of its layout stages.
+
+The layout of the routed rows, whose every step estimates wires from the extraction rules, was made on commit 2ad8a41, and its routed netlist, the synthesis outputs beside it and its logs were copied into a clean checkout of commit 9c85663, whose decoder RTL and constraints are those of the release, where ``make equiv-routed`` ran. It took 41 minutes for both jobs, on a machine whose load average was mostly between 33 and 56. The routed netlist of the release layout had been proved equivalent in both jobs as well, in 224 s (8.7 GB) and 325 s (9.0 GB).
 
 While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the earlier RTL was also proved equal to it in both jobs (about ten minutes each), and ``make gls`` passed on that netlist as well.
 
@@ -504,22 +506,22 @@ The layout constraints (``syn/pnr/brd_eq_top.sdc``) read this file and time ever
 Results at the shipped size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The first column is the RTL before the timing repairs of the next section, the second the RTL with them.
+The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The columns are named by commit. 15fe178 is the RTL before the timing repairs of the next section, 7efded6 the RTL with them and with later changes of other units, 9c85663 the RTL after the FIR's coefficient register was simplified (da57441), and 2bc20cd the RTL after the sector output took its coefficient set from the FIR beat (4b2c9a5).
 
-========================================  =============  ===========  =================
-figure                                    before repair  shipped RTL  make target
-========================================  =============  ===========  =================
-worst setup slack, before repair          -149.9 ps      -30.3 ps     ``make eq-synth``
-total negative slack, before repair       -9,785.2 ps    -43.5 ps     ``make eq-synth``
-worst setup slack, estimate after layout  +44 ps         +71 ps       ``make eq-synth``
-cells                                     198,042        209,125      ``make eq-synth``
-registers                                 41,617         45,112       ``make eq-synth``
-area                                      29,539 um2     31,308 um2   ``make eq-synth``
-CPU time                                  75 s           88 s         ``make eq-synth``
-peak memory                               1.1 GB         1.2 GB       ``make eq-synth``
-========================================  =============  ===========  =================
+========================================  ===========  ===========  ===========  ===========  =================
+figure                                    15fe178      7efded6      9c85663      2bc20cd      make target
+========================================  ===========  ===========  ===========  ===========  =================
+worst setup slack, before repair          -149.9 ps    -30.3 ps     +23.8 ps     -31.5 ps     ``make eq-synth``
+total negative slack, before repair       -9,785.2 ps  -43.5 ps     0            -181.0 ps    ``make eq-synth``
+worst setup slack, estimate after layout  +44 ps       +71 ps       +103 ps      +79 ps       ``make eq-synth``
+cells                                     198,042      209,125      209,101      208,412      ``make eq-synth``
+registers                                 41,617       45,112       45,112       44,758       ``make eq-synth``
+area                                      29,539 um2   31,308 um2   31,308 um2   31,136 um2   ``make eq-synth``
+CPU time                                  75 s         88 s         80 s         76 s         ``make eq-synth``
+peak memory                               1.1 GB       1.2 GB       1.2 GB       1.2 GB       ``make eq-synth``
+========================================  ===========  ===========  ===========  ===========  =================
 
-The first column was measured on commit 15fe178 and the second on commit 7efded6, which holds the repairs and later changes of other units. The second column has 3,495 more registers, most of them in stage 3b of the timing detector and its split products. The FIR has fewer than before, because the register of its window (170 bits) and its products take the place of its products and the first level of its tree.
+The second column has 3,495 more registers, most of them in stage 3b of the timing detector and its split products. The FIR has fewer than before, because the register of its window (170 bits) and its products take the place of its products and the first level of its tree. The coefficient change left the registers as they were and took out 24 cells. The change of the sector output took out 354 registers, because the read-back set no longer travels through the timing detector and the LMS to the output unit.
 
 Paths that missed 480 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -545,7 +547,7 @@ In the timing detector, stage 3 compared two squares and added the lesser one, a
 
 In the NCO, L1 now clamps the integral step after its shift, and L2 only adds. The LMS accumulator path did not return after these changes and its RTL was left as it was.
 
-Each of these changes keeps the behaviour bit for bit and cycle for cycle, and the tests below were run on them. The RTL as it ships still misses 480 MHz before repair, by 30.3 ps at its worst:
+Each of these changes keeps the behaviour bit for bit and cycle for cycle, and the tests below were run on them. On commit 7efded6 the RTL still missed 480 MHz before repair, by 30.3 ps at its worst:
 
 =========================================  =====================================  ==========  ==================
 endpoint                                   startpoint                             slack       make target
@@ -557,7 +559,23 @@ endpoint                                   startpoint                           
 ``u_core.u_ted.low_product_s4[88]``        ``u_core.u_ted.entered_y_q[2]``        +19.6 ps    ``make eq-synth``
 =========================================  =====================================  ==========  ==================
 
-The worst path runs from the APB address port, which arrives at 30% of the period, through the address decode of brd_eq_regs to its registered PSLVERR. The second is the decision chain of stage 4 of the timing detector, from the read of the beat (bit 281 of ``item_s4``) through the select of that read's mark to the eight 4:1 selects and the carried bits. Neither path was in the first run, and the figures move by tens of picoseconds from one run to the next as synthesis trades time for area. On commit 15fe178 with the same repairs the worst endpoints were all in stage 2 of the FIR, at -30.8 ps (-120.2 ps in all), on paths through the recoding of one coefficient bit to the multipliers of all eight samples. A copy of the coefficients for each sample did not help there, because synthesis merged the copies into one register again, and the copies were taken out of the RTL after commit 7efded6. Synthesis estimates that a layout's repair leaves +71 ps on the RTL as it ships. The miss before repair stands.
+The worst path runs from the APB address port, which arrives at 30% of the period, through the address decode of brd_eq_regs to its registered PSLVERR. The second is the decision chain of stage 4 of the timing detector, from the read of the beat (bit 281 of ``item_s4``) through the select of that read's mark to the eight 4:1 selects and the carried bits. Neither path was in the first run, and the figures move by tens of picoseconds from one run to the next as synthesis trades time for area. On commit 15fe178 with the same repairs the worst endpoints were all in stage 2 of the FIR, at -30.8 ps (-120.2 ps in all), on paths through the recoding of one coefficient bit to the multipliers of all eight samples. A copy of the coefficients for each sample did not help there, because synthesis merged the copies into one register again, and the copies were taken out of the RTL after commit 7efded6.
+
+With the FIR multiplying from its one coefficient register (commit 9c85663) the block meets 480 MHz before repair with 23.8 ps to spare and no negative slack. The worst endpoints are back in stage 2 of the FIR, and PSLVERR is the fourth:
+
+=========================================  =====================================  ==========  ==================
+endpoint                                   startpoint                             slack       make target
+=========================================  =====================================  ==========  ==================
+``u_core.u_fir.product_s2[458]``           ``u_core.u_fir.coef_q[21]``            +23.8 ps    ``make eq-synth``
+``u_core.u_fir.product_s2[1058]``          ``u_core.u_fir.coef_q[21]``            +24.4 ps    ``make eq-synth``
+``u_core.u_fir.product_s2[1458]``          ``u_core.u_fir.coef_q[21]``            +34.0 ps    ``make eq-synth``
+``u_regs.apb_pslverr``                     ``apb_paddr[6]``                       +35.1 ps    ``make eq-synth``
+``u_core.u_fir.product_s2[78]``            ``u_core.u_fir.coef_q[31]``            +36.3 ps    ``make eq-synth``
+=========================================  =====================================  ==========  ==================
+
+Each FIR path leaves a coefficient bit that drives 25 loads and runs through the recoding into one multiplier. Synthesis estimates that a layout's repair leaves +103 ps, on a path of the NCO's loop filter (``loop_step_l2`` to ``loop_freq``).
+
+Commit 2bc20cd changes only the read-back path of the sector output and leaves stage 2 of the FIR as it was, but synthesis of it misses 480 MHz before repair by 31.5 ps (-181.0 ps in all), on the same kind of path. The five worst endpoints are ``product_s2`` bits 678, 1478, 278, 1278 and 1078, at -31.5 to -22.8 ps, all from ``u_core.u_fir.coef_q[31]``. Synthesis estimates +79 ps after a layout's repair. So stage 2 of the FIR sits within about 30 ps of the clock, and the sizing of an unrelated change moves it across. The miss before repair stands on that commit, and the path needs a change of the RTL to keep a margin.
 
 Layout at the smallest tested configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,33 +584,33 @@ At the shipped size the equalizer has about 209,000 cells, and even the smallest
 
 The block has no macros, so the core is sized for 50% utilization and the cells are placed at a density of 0.62. Both corners are used at every stage, and hold repair aims 20 ps past zero, as in the detector's layout.
 
-Synthesis of that configuration (``make eq-synth-pnr``) gave 162,507 cells, 35,806 registers and 24,442 um2, with -48.9 ps before repair (on the decision chain of stage 4 of the timing detector) and an estimate of +11 ps after a layout's repair. The layout below was made on commit 7efded6 and is clean:
+Synthesis of that configuration (``make eq-synth-pnr``) on commit 9c85663 gave 162,176 cells, 35,806 registers and 24,436 um2, with +37.1 ps before repair (``low_product_s4`` of the timing detector, from ``item_s3b``) and an estimate of +47 ps after a layout's repair. On commit 2bc20cd it gave 162,168 cells, 35,629 registers and 24,369 um2, with -4.7 ps before repair (-9.5 ps in all, on two LMS accumulator bits, ``acc_q[46]`` and ``acc_q[94]`` from ``acc_q[24]``) and an estimate of +37 ps. The layouts of both netlists are clean:
 
-==========================================  ===========================================  ================
-figure                                      value                                        make target
-==========================================  ===========================================  ================
-signal nets, open                           189,572, none open                           ``make eq-pnr``
-router DRC violations, final check          0 and 0                                      ``make eq-pnr``
-antenna violations, nets and pins           0 and 0                                      ``make eq-pnr``
-ports without a min or max delay            0 of 223                                     ``make eq-pnr``
-worst setup slack, WC                       +359.6 ps (``u_regs.apb_pslverr``)           ``make eq-pnr``
-worst hold slack, WC                        +59.7 ps                                     ``make eq-pnr``
-worst recovery and removal slack, WC        +1,277.2 ps and +184.0 ps                    ``make eq-pnr``
-worst setup slack, BC                       +742.2 ps                                    ``make eq-pnr``
-worst hold slack, BC                        +25.0 ps (``u_core.u_ted.wait_item``)        ``make eq-pnr``
-worst recovery and removal slack, BC        +1,175.7 ps and +84.8 ps                     ``make eq-pnr``
-port clock latency read back                420 ps at both corners, in both searches     ``make eq-pnr``
-clock tree at WC, extracted                 360.8 to 391.0 ps, skew 30.1 ps              ``make eq-pnr``
-clock tree at BC, extracted                 196.0 to 220.0 ps, skew 24.0 ps              ``make eq-pnr``
-cell area and utilization                   25,589 um2, 52%                              ``make eq-pnr``
-hold buffers inserted                       1,070                                        ``make eq-pnr``
-run time of the layout stages               933 s                                        ``make eq-pnr``
-peak memory of a layout stage               2.5 GB (detailed routing)                    ``make eq-pnr``
-==========================================  ===========================================  ================
+==========================================  ==========================================  ==========================================  ================
+figure                                      9c85663                                     2bc20cd                                     make target
+==========================================  ==========================================  ==========================================  ================
+signal nets, open                           188,792, none open                          189,668, none open                          ``make eq-pnr``
+router DRC violations, final check          0 and 0                                     0 and 0                                     ``make eq-pnr``
+antenna violations, nets and pins           0 and 0                                     0 and 0                                     ``make eq-pnr``
+ports without a min or max delay            0 of 223                                    0 of 223                                    ``make eq-pnr``
+worst setup slack, WC                       +336.9 ps (``u_regs.apb_pslverr``)          +348.4 ps (``u_nco.loop_freq``)             ``make eq-pnr``
+worst hold slack, WC                        +59.3 ps                                    +60.4 ps                                    ``make eq-pnr``
+worst recovery and removal slack, WC        +1,253.6 ps and +134.3 ps                   +1,161.9 ps and +204.0 ps                   ``make eq-pnr``
+worst setup slack, BC                       +739.7 ps                                   +776.7 ps                                   ``make eq-pnr``
+worst hold slack, BC                        +23.2 ps (``u_interp.interp_fir_beat``)     +20.0 ps (``apb_prdata[16]``)               ``make eq-pnr``
+worst recovery and removal slack, BC        +1,175.3 ps and +65.5 ps                    +1,177.0 ps and +136.3 ps                   ``make eq-pnr``
+port clock latency read back                420 ps at both corners, in both searches    420 ps at both corners, in both searches    ``make eq-pnr``
+clock tree at WC, extracted                 339.7 to 376.1 ps, skew 36.4 ps             361.9 to 390.2 ps, skew 28.3 ps             ``make eq-pnr``
+clock tree at BC, extracted                 184.0 to 216.8 ps, skew 32.8 ps             197.2 to 221.3 ps, skew 24.1 ps             ``make eq-pnr``
+cell area and utilization                   25,586 um2, 52%                             25,555 um2, 52%                             ``make eq-pnr``
+hold buffers inserted                       1,075                                       1,065                                       ``make eq-pnr``
+run time of the layout stages               2,194 s                                     1,859 s                                     ``make eq-pnr``
+peak memory of a layout stage               2.4 GB (detailed routing)                   2.4 GB (detailed routing)                   ``make eq-pnr``
+==========================================  ==========================================  ==========================================  ================
 
-The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 10 in the floorplan's repair, 958 after clock tree synthesis, 85 on the global routes and 17 in the repair after detailed routing. The layout step of ``make eq-pnr`` took 1,092 s of wall time with four threads, on a shared 8-core machine. The tree's insertion delay at WC came out 29 to 59 ps below the port latency of 420 ps, so the ports lose that much of their budget, as in the detector's layout.
+The slacks are those of the final report, on extracted wires. On commit 9c85663 the hold buffers were inserted at four points: 9 in the floorplan's repair, 969 after clock tree synthesis, 63 on the global routes and 34 in the repair after detailed routing (10, 957, 85 and 13 on commit 2bc20cd). The layout step of ``make eq-pnr`` took 2,447 s and 2,170 s of wall time with three threads, on a shared 8-core machine whose load average was mostly between 33 and 56, so the run times say little about the block. The tree's insertion delay at WC came out 30 to 80 ps below the port latency of 420 ps, so the ports lose that much of their budget, as in the detector's layout. The tightest hold of commit 2bc20cd is an output port at BC, which the repair brings to its margin of 20 ps.
 
-This was the second attempt. The first ran the same config and constraints on an earlier state of the RTL, with only the first FIR change and with changes of other units in progress, and was clean as well: +121.8 ps of setup and +60.2 ps of hold slack at WC, +25.4 ps of hold slack at BC, 23,739 um2 at 52%, 1,150 hold buffers and 1,271 s of layout stages in at most 2.3 GB. Its netlist predates the reset values that the testbench now expects, so its ``random`` run gave a sync miss for every read and failed, while its run from unknown values passed. The second attempt replaces it.
+The layout of commit 7efded6, before the coefficient change, was clean as well, with setup +359.6 ps at WC, hold +25.0 ps at BC, 25,589 um2 at 52%, 1,070 hold buffers and 933 s of layout stages in at most 2.5 GB. An attempt before that, on an earlier state of the RTL with only the first FIR change and with changes of other units in progress, was also clean (+121.8 ps of setup at WC, +25.4 ps of hold at BC, 1,150 hold buffers). Its netlist predates the reset values that the testbench now expects, so its ``random`` run gave a sync miss for every read and failed, while its run from unknown values passed.
 
 Equivalence checks and netlist runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -604,21 +622,21 @@ The equalizer's netlists are checked in the two jobs of the decoder's, against t
 * ``random`` (seed 21) of the equalizer's top-level testbench at the layout's configuration, with every output beat, tlast and tuser compared bit for bit with the C model.
 * ``dv/eq/gls/brd_eq_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LMS and reads ID in the first cycles out of reset, and streams one read of 20 beats of random samples with the output always ready. The read ends before its sync window, so it gives one sector of one beat and a SYNC_MISS_COUNT of 1, which the bench reads back with LMS. In every cycle after the synchronizer releases it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready`` and ``apb_pslverr`` are known, and in reset that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. ``m_axis_tlast`` and ``m_axis_tuser`` come from the head of the output queue, which has no reset, so they are checked with ``m_axis_tvalid`` high, like the samples. The samples of ``m_axis_tdata`` must be unknown in the first cycle out of reset, or the run did not start from unknown values.
 
-The runs below were made on commit 7efded6, on a shared 8-core machine with at most four threads each. The memory is the checker's peak.
+The runs below were made on commits 9c85663 and 2bc20cd, each in a clean checkout of its commit, on a shared 8-core machine with at most three threads each. Every run passed on both commits. The memory is the checker's peak.
 
-=======================================  ===================================  ===============================  =============  ========================
-run                                      netlist                              result                           run time       make target
-=======================================  ===================================  ===============================  =============  ========================
-synthesis of the shipped build           shipped                              209,125 cells                    88 s of CPU    ``make eq-equiv``
-equivalence against the RTL reading      shipped, synthesized                 equivalent                       385 s, 5.1 GB  ``make eq-equiv``
-equivalence against the word-level view  shipped, synthesized                 equivalent                       399 s, 5.9 GB  ``make eq-equiv``
-equivalence against the RTL reading      smallest configuration, routed       equivalent                       89 s, 4.1 GB   ``make eq-equiv-routed``
-equivalence against the word-level view  smallest configuration, routed       equivalent                       432 s, 5.0 GB  ``make eq-equiv-routed``
-top-level test ``random``, seed 21       smallest configuration, routed       passed, 12 reads bit-exact       17 s           ``make eq-gls``
-control outputs from unknown values      smallest configuration, routed       passed, 75 cycles known          7 s            ``make eq-gls``
-=======================================  ===================================  ===============================  =============  ========================
+=======================================  ==============================  ============================  ===============  ===============  ========================
+run                                      netlist                         result                        9c85663          2bc20cd          make target
+=======================================  ==============================  ============================  ===============  ===============  ========================
+synthesis of the shipped build           shipped                         209,101 and 208,412 cells     80 s of CPU      76 s of CPU      ``make eq-equiv``
+equivalence against the RTL reading      shipped, synthesized            equivalent                    449 s, 5.4 GB    258 s, 5.1 GB    ``make eq-equiv``
+equivalence against the word-level view  shipped, synthesized            equivalent                    1,060 s, 5.8 GB  315 s, 6.0 GB    ``make eq-equiv``
+equivalence against the RTL reading      smallest configuration, routed  equivalent                    611 s, 4.2 GB    175 s, 4.2 GB    ``make eq-equiv-routed``
+equivalence against the word-level view  smallest configuration, routed  equivalent                    1,268 s, 5.0 GB  319 s, 4.8 GB    ``make eq-equiv-routed``
+top-level test ``random``, seed 21       smallest configuration, routed  passed, 12 reads bit-exact    27 s             11 s             ``make eq-gls``
+control outputs from unknown values      smallest configuration, routed  passed, 75 cycles known       14 s             7 s              ``make eq-gls``
+=======================================  ==============================  ============================  ===============  ===============  ========================
 
-The ``random`` run gave 353 output beats for 3,423 input beats in 4,484 cycles. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
+The ``random`` run gave 353 output beats for 3,423 input beats, in 4,484 cycles on commit 9c85663 and in 4,481 on commit 2bc20cd, whose sector output no longer waits for the read-back set. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The same runs on commit 7efded6 and its layout gave the same verdicts and counts, with the checker's jobs taking 89 to 432 s each. The jobs on commit 9c85663 took up to three times as long, on a machine whose load average was mostly between 33 and 56 through them, and those on commit 2bc20cd ran at a load near 20. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
 
 What was run on the equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -627,4 +645,4 @@ Fifteen synthesis runs of the shipped build were made. Two stopped on the output
 
 The repairs were tested on a copy of commit 15fe178 with them and without them, so that changes of other units in progress could not mix in. With them, every line of the unit list for brd_eq_core passed (nine lines at five configurations). The six brd_eq_nco lines printed their own pass line and no error, but make counts them as failed because that bench did not yet print ``TEST PASSED``. Of the random lines of the top-level list, those at the shipped configuration (seed 1) and at seeds 51 and 61 passed. Seeds 21, 31 and 41 failed on an error of the output checkers in reset or on a protocol error, and they failed in the same cycle with the same counts on commit 15fe178 without the repairs, so those failures are not ours. On commit 7efded6 the random lines at seeds 1 and 21 passed. The core bench at seed 1 failed there on the reset coefficients, because the bench already expected the reset set that the LMS took only in the next commit. An earlier version of the NCO change computed the clamp with a conditional expression whose unsized zero made the shift unsigned, and the top-level test caught it with output mismatches in the first sector.
 
-For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. ``make eq-pnr`` ran to the end twice, for the two attempts above, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each attempt, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and the second attempt. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
+For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and on commit 2bc20cd, after the change of the sector output, the same four ran once each again. Each layout check passed at its first run, so no setting or constraint was changed. The miss of synthesis on commit 2bc20cd lies in the RTL and was not worked on here. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
