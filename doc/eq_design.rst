@@ -68,14 +68,14 @@ L3     P(m) = P(m - 1) plus the step, and j T(m) for the eight lanes
 L4     lane positions P(m) + j T(m), split into sample index and phase, pushed into the FIFO
 =====  ========================================================================================
 
-The two recurrences are one add each. The clamp of F would add a compare after the add, so L1 also forms the step less F_MAX + 1 and the step less F_MIN, and L2 adds F to all three in parallel and selects by the signs of the last two. Clamping the integral step at 2^26 changes no result, because F stays within 2^25 of F_MIN, and it keeps the adds 33 bits wide. A beat enters L0 only while fewer than eight beats are in the pipeline or the FIFO, so a push always finds room, and eight entries cover the five stages with room to spare, so the loop never limits the issue rate in steady state.
+The two recurrences are one add each. The clamp of F would add a compare after the add, so L1 also forms the step less F_MAX + 1 and the step less F_MIN, and L2 adds F to all three in parallel and selects by the signs of the last two. The two limit sums are carry-select adds, each a low half beside both possible high halves, so their signs are known well before a carry could ripple through 33 bits. Clamping the integral step at 2^26 changes no result, because F stays within 2^25 of F_MIN, and it keeps the adds 33 bits wide. L0 starts from flops, and L3 and L4 take T(m) from a copy of the top bits of F, so the integrator's flops drive only its own adds. The gain mode of the loop's beat is kept in a flop, which each start sets from the bounds for beat m + 1, and beat 0 never takes the acquisition gains, because they begin at M_J + D_T. A beat enters L0 only while fewer than eight beats are in the pipeline or the FIFO, so a push always finds room, and eight entries cover the five stages with room to spare, so the loop never limits the issue rate in steady state.
 
 At m = M_J, L0 waits until the ZPS result of the read has arrived. The NCO keeps the first result whose read matches the loop's read and ignores any other, since a result of an earlier read can arrive after that read has ended. A read whose beat M_J - 1 is not formed never needs it.
 
 Error queue
 ~~~~~~~~~~~
 
-Timing errors arrive on ``ted_nco_*`` one per formed beat in beat order and are registered at the port. The queue takes an error only when its read is the loop's read and its beat is the next one expected, so errors of an earlier read, which go on arriving after its end token, never enter. It stores u = -TE, and L0 pops the head for beat m, which is TE(m - D_T) by construction. The queue is cleared with the window at each end token.
+Timing errors arrive on ``ted_nco_*`` one per formed beat in beat order and are registered at the port. The queue takes an error only when its read is the loop's read and its beat is the next one expected, so errors of an earlier read, which go on arriving after its end token, never enter. It stores u = -TE, and L0 pops the head for beat m, which is TE(m - D_T) by construction. The queue is cleared with the window at each end token. Its head sits in a register of its own, like the head of the position FIFO, so L0 and the issue checks do not wait for a read mux. A pop loads the head from the entry behind it, and a push into an empty queue loads it directly.
 
 The queue holds D_T = 32 errors. A short queue would be enough in steady state, where an error waits about D_T less the round trip below. The loop stalls at M_J for the ZPS result, however, while the beats up to the end of window B must still be issued for that result to appear, and their errors pile up. With ZPS_BEATS = 2^ZPS_GAP_LOG2 = 4, window B ends at M_J - 3, so up to D_T - 2 errors wait. The queue cannot overflow, because every error belongs to an issued beat, every issued beat has left L0, and beat m leaving L0 has popped the error of beat m - D_T.
 
@@ -154,7 +154,7 @@ FIR
 
 Each beat is multiplied with the coefficient set that brd_eq_lms offers in the cycle the beat enters, so the set a beat uses is fixed at its first stage. The set travels with the beat and leaves beside y on ``fir_out_coef``, from which brd_eq_out keeps the read-back. A window keeps the last N_TAPS - 1 samples of the read and is emptied at the read's first beat, which gives x(k) = 0 for k < 0 without waiting for the previous read's end token. The same window unit (brd_eq_window) serves the LMS.
 
-Stage 1 forms the 8 N_TAPS products of 10-bit coefficients and 10-bit samples. Each output sample then sums its products in a tree with one add a stage. The rounding constant 2^(FIR_SHIFT - 1) joins the tree as one more operand, and the operands are padded with zeros to a power of two, so every level halves them. The last stage adds the final pair, shifts by FIR_SHIFT and saturates. The FIR therefore takes 1 + ceil(log2(N_TAPS + 1)) cycles: 5 at the default and at N_TAPS of 7 to 14, 4 at N_TAPS = 6. End tokens pass with ``fir_units_valid`` high and y undefined.
+Stage 1 forms the 8 N_TAPS products of 10-bit coefficients and 10-bit samples. Every coefficient bit feeds the multipliers of all eight samples, so the FIR registers the set as radix-4 digits of -2 to 2 rather than as bits, and each product is a sum of COEF_W / 2 selected multiples of the sample. A negative digit adds the inverted multiple and a one at its weight. COEF_W must therefore be even. Each output sample then sums its products in a tree with one add a stage. The rounding constant 2^(FIR_SHIFT - 1) joins the tree as one more operand, and the operands are padded with zeros to a power of two, so every level halves them. The last stage adds the final pair, shifts by FIR_SHIFT and saturates. The FIR therefore takes 1 + ceil(log2(N_TAPS + 1)) cycles: 5 at the default and at N_TAPS of 7 to 14, 4 at N_TAPS = 6. End tokens pass with ``fir_units_valid`` high and y undefined.
 
 Timing detector
 ~~~~~~~~~~~~~~~
@@ -191,16 +191,16 @@ Stage 5 holds the one recurrence of the unit. The four decision bits of each of 
 Modes and the mark
 ^^^^^^^^^^^^^^^^^^
 
-Stage 5 also decides the mode of the beat from its ``acq`` and ``sync_window`` flags and the mark of its read slot. A beat is DATA when its read found its mark in an earlier beat and it lies no further than m_f + N_BITS / 8. Otherwise it is preamble-aided when it carries either flag, and it gives no timing error when it carries neither (ZPS before the window, DRAIN after a miss or after the data). The mark of a slot is written when ``sync_units_valid`` arrives with a found mark, together with m_f + N_BITS / 8, the forced bits of beat m_f and whether o = 7, and it is cleared when the last beat of the read in the slot leaves stage 5. A miss is not needed, because a beat that sees no mark of an earlier beat is not DATA.
+Stage 5 also uses the mode of the beat, which stage 4 takes from its ``acq`` and ``sync_window`` flags and the mark of its read slot. A beat is DATA when its read found its mark in an earlier beat and it lies no further than m_f + N_BITS / 8. Otherwise it is preamble-aided when it carries either flag, and it gives no timing error when it carries neither (ZPS before the window, DRAIN after a miss or after the data). The mark of a slot is written when ``sync_units_valid`` arrives with a found mark, together with m_f + N_BITS / 8, the forced bits of beat m_f and whether o = 7, and it is cleared when the last beat of the read in the slot leaves stage 5. A miss is not needed, because a beat that sees no mark of an earlier beat is not DATA.
 
-The mark of beat m_f must be in its register when beat m_f reaches stage 5, which happens 9 cycles after its ``fir_units_valid`` at the earliest. The mark search answers 8 cycles after ``fir_units_valid`` of beat m_f, and the register adds one cycle, so MARK_WAIT = 4 is exactly enough. A slower mark search needs a larger MARK_WAIT, and every extra cycle adds one cycle to the timing loop. The bound checker asserts that no mark arrives after its beat's decisions.
+Stage 4 reads the mark registers of the slot as they will stand after its cycle, with a mark or a clear of that cycle bypassed, and registers the modes and the forced bits of the beat, so the chain of stage 5 starts from flops. The mark of beat m_f must therefore arrive by the cycle in which beat m_f is in stage 4, which is 8 cycles after its ``fir_units_valid`` at the earliest. The mark search answers 8 cycles after ``fir_units_valid`` of beat m_f, so MARK_WAIT = 4 is exactly enough. A slower mark search needs a larger MARK_WAIT, and every extra cycle adds one cycle to the timing loop. The bound checker asserts that no mark arrives after its beat's decisions.
 
 Each slot keeps its eight target values and the two preamble levels (plus and minus TARGET1), formed from the slot's TARGET fields in two register stages. A beat takes its read's values at stage 1 and carries them, with LMS_EN and LMS_MU, because the output can release a slot while the read's last beats are still in the pipeline.
 
 Timing error
 ^^^^^^^^^^^^
 
-Stage 5 multiplies the nine samples y(8m - 1) to y(8m + 7) with all ten ideal values in parallel with the chain, so stage 6 only selects. For each sample it picks the ideal value, d(k) from the decided bits in a DATA beat and TARGET1 times the sign of y(k) otherwise, and forms the term y(k - 1) d(k) - y(k) d(k - 1) as one subtraction of two selected products. The sample before the beat comes from a register of the previous beat, and at the read's first beat it is y(-1) = 0 with a positive sign. The terms are set to zero in ZPS and DRAIN beats, in irregular preamble beats and in a DATA beat without a next beat, and three stages of adds sum them. The error of beat m therefore leaves in beat order, 18 cycles after the next item of its read reached the FIR.
+Stage 5 multiplies the nine samples y(8m - 1) to y(8m + 7) with all ten ideal values in parallel with the chain, so stage 6 only selects. Every sample bit and ideal value bit would feed about a hundred gates of these products, so the multiplies read registered copies of both, each copy serving a share of the products. For each sample it picks the ideal value, d(k) from the decided bits in a DATA beat and TARGET1 times the sign of y(k) otherwise, and forms the term y(k - 1) d(k) - y(k) d(k - 1) as one subtraction of two selected products. The sample before the beat comes from a register of the previous beat, and at the read's first beat it is y(-1) = 0 with a positive sign. The terms are set to zero in ZPS and DRAIN beats, in irregular preamble beats and in a DATA beat without a next beat, and three stages of adds sum them. The error of beat m therefore leaves in beat order, 18 cycles after the next item of its read reached the FIR.
 
 LMS
 ~~~
@@ -209,7 +209,7 @@ The LMS takes every formed beat from stage 6 of the timing detector, with the si
 
 Five stages form the update: the signed terms of every tap but MAIN_TAP (x, -x or 0), three levels of adds to the gradients G(i), and in the last stage the common gradient of the neighbours and every step (G * 2^4) >> LMS_MU. The update then enters a queue of 32 entries with its global beat number. The queue's head sits in its own register, so the accumulator update starts from flops.
 
-The head is applied as soon as the FIR has taken beat h + D_L - 1, the last beat that must not see it. Formed beats enter the FIR with consecutive global numbers, so the unit only counts them. The head is applied in the cycle in which beat h + D_L - 1 enters, or later, and beat h + D_L, which may enter in the next cycle, already sees it. Each tap other than MAIN_TAP and its neighbours takes its own step with the spec's clamp. The neighbours compute both new values and take them only when both fit, so their difference never changes.
+The head is applied as soon as the FIR has taken beat h + D_L - 1, the last beat that must not see it. Formed beats enter the FIR with consecutive global numbers, so the unit only counts them. The head is applied in the cycle in which beat h + D_L - 1 enters, or later, and beat h + D_L, which may enter in the next cycle, already sees it. Each tap other than MAIN_TAP and its neighbours takes its own step with the spec's clamp. The neighbours compute both new values and take them only when both fit, so their difference never changes. A step is narrower than an accumulator, so the bits above the step move by one at most, and a value leaves the range only from the top or bottom value of those bits. The range checks therefore take the borrow of the low bits alone, and the selects of the accumulators do not wait for the full difference.
 
 A COEF_LOAD is taken when the first formed beat of a read that has one enters the FIR. The beat uses the loaded set at once, the accumulators take it, and the queue is emptied. The updates of earlier beats still in the LMS pipeline are dropped as they arrive, until the update of the loading beat itself comes through. An end token with no formed beat and a load leaves its set in a carry register, and the next first beat takes it unless its own read loads. The load flag and set of each slot, its own COEF values or the carried ones, are prepared a cycle ahead, so only the select by read lies in front of the multipliers. A slot's registers must therefore hold still in the cycle before its read's first beat enters the FIR. The front gives many cycles more than that, and the bound checker asserts it.
 
@@ -259,7 +259,7 @@ We form -delta and -phase directly from the two angles, so dT and dP need only a
 Mark search (brd_eq_sync)
 -------------------------
 
-A window of the last five FIR beats of the read (40 samples, cleared by a read's first beat because y(k) = 0 for k < 0) feeds eight correlators, one for each offset o of the newest beat. With q counting back from the mark's last sample, the weight of sample y(8m + o - q) is w(SM_LEN - 1 - q), and the weights of a read come from SYNC_PATTERN and SM_LEN in stage 1. A weight is -2 to 2, so a product is a select of y, 2y or zero. For a negative weight we add the inverted product rather than the negated one, and we lower the threshold by the number of negative weights instead, so no stage holds a negation before the adder tree.
+A window of the last five FIR beats of the read (40 samples, cleared by a read's first beat because y(k) = 0 for k < 0) feeds eight correlators, one for each offset o of the newest beat. With q counting back from the mark's last sample, the weight of sample y(8m + o - q) is w(SM_LEN - 1 - q), and the weights of a read come from SYNC_PATTERN and SM_LEN in stage 1. Every slot forms its weights from its own registers, so stage 1 only selects those of the beat's read. A weight is -2 to 2, so a product is a select of y, 2y or zero. For a negative weight we add the inverted product rather than the negated one, and we lower the threshold by the number of negative weights instead, so no stage holds a negation before the adder tree.
 
 =======  ===================================================================
 stage    work
@@ -291,7 +291,7 @@ Read-back and release. Each FIR beat carries the coefficient set it used and its
 Registers (brd_eq_regs)
 -----------------------
 
-The register unit follows the detector's. The read data and PSLVERR of an access are formed in its setup cycle from the addressed register and the write data merged under the strobes, and held in two flops without reset that load in every cycle outside an access phase, so an access that meets a reset is answered from the reset state. A write lands at the edge that ends its access phase if the response accepted it. The live words feed ``regs_in_params`` directly, and brd_eq_in samples them at a read's first beat. A COEF_LOAD sets the pending flag, and ``in_regs_load_taken`` clears it unless a new load is written in the same cycle. The outcome of a read, and the length error pulse of brd_eq_in, are registered once and the counters take them in the following cycle, so a CLEAR keeps exactly the reads counted in its own cycle. The bound checker asserts that every counter moves only by the events of two cycles before, or in a CLEAR to those of the cycle before. COEF_LIVE, FINAL_T and ZPS_PHASE load at the edge that ends the cycle of the done.
+The register unit follows the detector's. The read data and PSLVERR of an access are formed in its setup cycle from the addressed register and the write data merged under the strobes, and held in two flops without reset that load in every cycle outside an access phase, so an access that meets a reset is answered from the reset state. For PSLVERR every writable register checks its own word merged with the write data, and the address only selects among the finished checks. A write lands at the edge that ends its access phase if the response accepted it. The live words feed ``regs_in_params`` directly, and brd_eq_in samples them at a read's first beat. A COEF_LOAD sets the pending flag, and ``in_regs_load_taken`` clears it unless a new load is written in the same cycle. The outcome of a read, and the length error pulse of brd_eq_in, are registered once and the counters take them in the following cycle, so a CLEAR keeps exactly the reads counted in its own cycle. The bound checker asserts that every counter moves only by the events of two cycles before, or in a CLEAR to those of the cycle before. COEF_LIVE, FINAL_T and ZPS_PHASE load at the edge that ends the cycle of the done.
 
 Verification of these units
 ---------------------------

@@ -32,6 +32,7 @@ module brd_eq_fir
   localparam int HISTORY = N_TAPS - 1;
   localparam int WINDOW = HISTORY + SAMPLES_PER_BEAT;
   localparam int PRODUCT_W = COEF_W + X_W;
+  localparam int DIGITS = COEF_W / 2;
   localparam int SUM_W = PRODUCT_W + LEVELS;
   localparam int FIR_SHIFT = COEF_FRAC + 2 + ADC_W - OUT_W;
   localparam int PADDED = 1 << LEVELS;
@@ -40,6 +41,18 @@ module brd_eq_fir
   localparam logic signed [SUM_W-1:0] Y_MIN = -SUM_W'(1 << (OUT_W - 1));
 
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  if (COEF_W % 2 != 0) begin : gen_digits
+    $error("COEF_W must be even for the radix-4 digits");
+  end
+
+  // Radix-4 digit of coefficient bits 2k + 1, 2k and 2k - 1, -2 to 2
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
 
   // Beat record and valid along the stages
   logic [LATENCY:1] valid_q;
@@ -89,25 +102,65 @@ module brd_eq_fir
   );
 
   // Stage 1: operands
-  // The select of the coefficients in brd_eq_lms takes most of the cycle, so
-  // the multipliers start from flops, the coefficients from coef_q[1].
+  // Each coefficient bit feeds the multipliers of all eight samples, and
+  // recoding it there cost most of the product stage in fan-out. We register
+  // the radix-4 digits instead, so the product stage starts from their flops.
   logic [WINDOW-1:0][X_W-1:0] window_s1;
+  digit_t [N_TAPS-1:0][DIGITS-1:0] digit_s1;
 
   always_ff @(posedge clk) begin
     if (interp_fir_valid) begin
       window_s1 <= window;
+      for (int tap = 0; tap < N_TAPS; tap++) begin
+        for (int digit = 0; digit < DIGITS; digit++) begin
+          logic high;
+          logic middle;
+          logic low;
+          high = lms_fir_coef[tap][2*digit+1];
+          middle = lms_fir_coef[tap][2*digit];
+          low = (digit == 0) ? 1'b0 : lms_fir_coef[tap][2*digit-1];
+          digit_s1[tap][digit].negative <= high;
+          digit_s1[tap][digit].one <= middle ^ low;
+          digit_s1[tap][digit].two <= (high && !middle && !low) || (!high && middle && low);
+        end
+      end
     end
   end
 
   // Stage 2: products
+  // A negative digit adds the inverted multiple and a one at its own weight,
+  // so every product is a sum of DIGITS + 1 operands without a negation.
   logic [SAMPLES_PER_BEAT-1:0][N_TAPS-1:0][PRODUCT_W-1:0] product_s2;
+
+  function automatic product_t multiply(input digit_t [DIGITS-1:0] digits,
+                                        input logic [X_W-1:0] sample);
+    product_t multiple;
+    product_t sum;
+    product_t ones;
+    sum  = '0;
+    ones = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      if (digits[digit].one) begin
+        multiple = PRODUCT_W'($signed(sample));
+      end else if (digits[digit].two) begin
+        multiple = PRODUCT_W'($signed(sample)) <<< 1;
+      end else begin
+        multiple = '0;
+      end
+      if (digits[digit].negative) begin
+        multiple = ~multiple;
+      end
+      sum = sum + (multiple <<< (2 * digit));
+      ones[2*digit] = digits[digit].negative;
+    end
+    return sum + ones;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
         for (int tap = 0; tap < N_TAPS; tap++) begin
-          product_s2[sample][tap] <= PRODUCT_W'($signed(coef_q[1][tap]) *
-              $signed(window_s1[HISTORY+sample-tap]));
+          product_s2[sample][tap] <= multiply(digit_s1[tap], window_s1[HISTORY+sample-tap]);
         end
       end
     end

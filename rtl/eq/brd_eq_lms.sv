@@ -339,21 +339,45 @@ module brd_eq_lms
   // difference stays as it was loaded.
   acc_t [N_TAPS-1:0] acc_q;
   acc_next_t [SINGLE_TAPS-1:0] single_next;
-  acc_next_t left_next;
-  acc_next_t right_next;
+  acc_t left_next;
+  acc_t right_next;
+  logic [1:0] left_leaves;
+  logic [1:0] right_leaves;
+  logic [SINGLE_TAPS-1:0][1:0] single_leaves;
   logic pair_fits;
-  function automatic logic fits(input acc_next_t value);
-    return value <= ACC_MAX && value >= ACC_MIN;
+
+  // A step is DELTA_W bits wide, so the accumulator bits above it move by one
+  // at most, and only a step from their top or bottom value leaves the range.
+  // The range checks take the borrow of the low bits alone for that reason,
+  // and the selects do not wait for the carry through the whole width.
+  function automatic logic [1:0] leaves_range(input acc_t acc, input delta_t step);
+    logic [DELTA_W:0] low;
+    logic [ACC_W-DELTA_W-1:0] high;
+    logic up;
+    logic down;
+    low = {1'b0, acc[DELTA_W-1:0]} - {1'b0, step};
+    high = acc[ACC_W-1:DELTA_W];
+    up = step[DELTA_W-1] && !low[DELTA_W];
+    down = !step[DELTA_W-1] && low[DELTA_W];
+    return {up && high == {1'b0, {(ACC_W - DELTA_W - 1) {1'b1}}},
+            down && high == {1'b1, {(ACC_W - DELTA_W - 1) {1'b0}}}};
   endfunction
 
-  assign left_next = (ACC_W + 1)'(acc_q[LEFT_TAP]) - (ACC_W + 1)'(head_q.pair);
-  assign right_next = (ACC_W + 1)'(acc_q[RIGHT_TAP]) - (ACC_W + 1)'(head_q.pair);
-  assign pair_fits = fits(left_next) && fits(right_next);
+  if (DELTA_W >= ACC_W) begin : gen_step_width
+    $error("the LMS step must be narrower than the accumulator");
+  end
+
+  assign left_next = acc_q[LEFT_TAP] - ACC_W'(head_q.pair);
+  assign right_next = acc_q[RIGHT_TAP] - ACC_W'(head_q.pair);
+  assign left_leaves = leaves_range(acc_q[LEFT_TAP], head_q.pair);
+  assign right_leaves = leaves_range(acc_q[RIGHT_TAP], head_q.pair);
+  assign pair_fits = left_leaves == '0 && right_leaves == '0;
 
   always_comb begin
     for (int index = 0; index < SINGLE_TAPS; index++) begin
       single_next[index] = (ACC_W + 1)'(acc_q[single_tap(index)]) -
           (ACC_W + 1)'(head_q.single[index]);
+      single_leaves[index] = leaves_range(acc_q[single_tap(index)], head_q.single[index]);
     end
   end
 
@@ -368,17 +392,17 @@ module brd_eq_lms
       end
     end else if (apply) begin
       for (int index = 0; index < SINGLE_TAPS; index++) begin
-        if (single_next[index] > ACC_MAX) begin
+        if (single_leaves[index][1]) begin
           acc_q[single_tap(index)] <= ACC_MAX[ACC_W-1:0];
-        end else if (single_next[index] < ACC_MIN) begin
+        end else if (single_leaves[index][0]) begin
           acc_q[single_tap(index)] <= ACC_MIN[ACC_W-1:0];
         end else begin
           acc_q[single_tap(index)] <= single_next[index][ACC_W-1:0];
         end
       end
       if (pair_fits) begin
-        acc_q[LEFT_TAP]  <= left_next[ACC_W-1:0];
-        acc_q[RIGHT_TAP] <= right_next[ACC_W-1:0];
+        acc_q[LEFT_TAP]  <= left_next;
+        acc_q[RIGHT_TAP] <= right_next;
       end
     end
   end

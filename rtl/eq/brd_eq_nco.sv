@@ -140,8 +140,10 @@ module brd_eq_nco
   loop_state_t loop_state;
   logic [READ_ID_W-1:0] loop_read;
   logic [BEAT_W-1:0] loop_beat;
+  logic loop_gain_acq;
   logic [FIFO_PTR_W:0] loop_reserved;
   logic [FREQ_W-1:0] loop_freq;
+  (* keep *) logic [PERIOD_W-1:0] loop_period;
   logic [POS_W-1:0] loop_pos;
   bounds_t read_bounds;
   logic [GAIN_W-1:0] read_kp_acq;
@@ -151,6 +153,8 @@ module brd_eq_nco
 
   // Error queue and ZPS jump
   logic signed [QUEUE_DEPTH-1:0][U_W-1:0] queue_entries;
+  logic signed [U_W-1:0] queue_head;
+  logic signed [U_W-1:0] queue_new;
   logic [QUEUE_PTR_W-1:0] queue_wr_ptr;
   logic [QUEUE_PTR_W-1:0] queue_rd_ptr;
   logic [QUEUE_PTR_W:0] queue_count;
@@ -190,6 +194,7 @@ module brd_eq_nco
 
   // Position FIFO
   position_t [FIFO_DEPTH-1:0] fifo_entries;
+  position_t fifo_head;
   logic [FIFO_PTR_W-1:0] fifo_wr_ptr;
   logic [FIFO_PTR_W-1:0] fifo_rd_ptr;
   logic [FIFO_PTR_W:0] fifo_count;
@@ -221,7 +226,6 @@ module brd_eq_nco
   logic queue_pop;
   logic zps_capture;
   logic fifo_push;
-  position_t fifo_head;
   position_t fifo_new;
   logic head_valid;
   logic [BASE_W-1:0] distance;
@@ -242,7 +246,6 @@ module brd_eq_nco
   assign in_accept = in_nco_valid && nco_in_ready;
 
   // Issue checks on the FIFO head
-  assign fifo_head = fifo_entries[fifo_rd_ptr];
   assign head_valid = fifo_count != '0;
   assign distance = fifo_head.base_beat - window_base;
   assign need = count_t'(distance) + count_t'(fifo_head.top);
@@ -413,9 +416,22 @@ module brd_eq_nco
     end
   end
 
+  assign queue_new = -U_W'(ted_error_r);
+
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue_entries[queue_wr_ptr] <= -U_W'(ted_error_r);
+      queue_entries[queue_wr_ptr] <= queue_new;
+    end
+  end
+
+  // The head is kept in its own register, loaded from the entry after it at
+  // a pop and from the port when it is written, so that L0 starts from flops.
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      queue_head <= (queue_push && queue_wr_ptr == queue_rd_ptr + QUEUE_PTR_W'(1)) ? queue_new :
+          queue_entries[queue_rd_ptr+QUEUE_PTR_W'(1)];
+    end else if (queue_push && queue_wr_ptr == queue_rd_ptr) begin
+      queue_head <= queue_new;
     end
   end
 
@@ -480,22 +496,37 @@ module brd_eq_nco
     end
   end
 
+  // Gain mode of the loop beat
+  // We keep the mode of beat loop_beat in a flop, set from beat loop_beat + 1
+  // at every start, so that L0 selects the gains without a compare. Beat 0
+  // never takes the acquisition gains, because their first beat is at least
+  // D_T.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_gain_acq <= 1'b0;
+    end else if (flush) begin
+      loop_gain_acq <= 1'b0;
+    end else if (loop_start) begin
+      loop_gain_acq <= loop_beat + BEAT_W'(1) >= BEAT_W'(read_bounds.gain_acq_start) &&
+          loop_beat + BEAT_W'(1) < BEAT_W'(read_bounds.gain_acq_end);
+    end
+  end
+
+  // L1 loads in every cycle of the run and only loop_valid_l1 marks a start,
+  // which keeps the late loop_start off the enables of these flops.
   always_ff @(posedge clk) begin
-    if (loop_start) begin
+    if (loop_state == LOOP_RUN) begin
       logic signed [U_W-1:0] u;
       logic signed [SCALED_W-1:0] scaled;
-      logic gain_acq;
       logic [GAIN_W-1:0] kp;
       logic [GAIN_W-1:0] ki;
       logic [BEAT_W-1:0] m;
       logic signed [SCALED_W-1:0] step;
       m = loop_beat;
-      u = te_needed ? queue_entries[queue_rd_ptr] : '0;
+      u = te_needed ? queue_head : '0;
       scaled = {u, 8'b0};
-      gain_acq = m >= BEAT_W'(read_bounds.gain_acq_start) &&
-          m < BEAT_W'(read_bounds.gain_acq_end);
-      kp = gain_acq ? read_kp_acq : read_kp_trk;
-      ki = gain_acq ? read_ki_acq : read_ki_trk;
+      kp = loop_gain_acq ? read_kp_acq : read_kp_trk;
+      ki = loop_gain_acq ? read_ki_acq : read_ki_trk;
       if (kp == GAIN_W'(GAIN_OFF)) begin
         loop_prop_l1 <= '0;
       end else begin
@@ -549,30 +580,59 @@ module brd_eq_nco
   end
 
   // L3: integrator F(m) and the position step 8 T(m - 1) + prop + dP
+  // The period T(m) for L3 and L4 is a copy of the top bits of F in flops
+  // of its own, kept apart in synthesis, so the integrator's flops drive only
+  // its own adds.
+  logic [FREQ_W-1:0] freq_next;
+
+  // The two limit sums are built as carry-select adds, a low half and both
+  // high halves side by side, so their signs do not wait for a carry through
+  // all FREQ_SUM_W bits.
+  localparam int SPLIT = FREQ_W / 2;
+  localparam int HIGH_SUM_W = FREQ_SUM_W - SPLIT;
+
+  function automatic logic signed [FREQ_SUM_W-1:0] split_sum(
+      input logic [FREQ_W-1:0] freq, input logic signed [STEP_SUM_W-1:0] step);
+    logic [SPLIT:0] low;
+    logic [HIGH_SUM_W-1:0] high_plain;
+    logic [HIGH_SUM_W-1:0] high_carry;
+    low = {1'b0, freq[SPLIT-1:0]} + {1'b0, step[SPLIT-1:0]};
+    high_plain = HIGH_SUM_W'(freq[FREQ_W-1:SPLIT]) + HIGH_SUM_W'($signed(step[STEP_SUM_W-1:SPLIT]));
+    high_carry = HIGH_SUM_W'(freq[FREQ_W-1:SPLIT]) + HIGH_SUM_W'($signed(step[STEP_SUM_W-1:SPLIT])) +
+        HIGH_SUM_W'(1);
+    return $signed({low[SPLIT] ? high_carry : high_plain, low[SPLIT-1:0]});
+  endfunction
+
+  always_comb begin
+    logic [FREQ_W-1:0] freq_sum;
+    logic signed [FREQ_SUM_W-1:0] above_max;
+    logic signed [FREQ_SUM_W-1:0] from_min;
+    freq_sum = loop_freq + loop_step_l2;
+    above_max = split_sum(loop_freq, loop_step_high_l2);
+    from_min = split_sum(loop_freq, loop_step_low_l2);
+    if (from_min < 0) begin
+      freq_next = FREQ_MIN;
+    end else if (above_max >= 0) begin
+      freq_next = FREQ_MAX;
+    end else begin
+      freq_next = freq_sum;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (loop_state == LOOP_SETUP) begin
-      loop_freq <= {setup_params.freq_init, FREQ_SHIFT'(0)};
+      loop_freq   <= {setup_params.freq_init, FREQ_SHIFT'(0)};
+      loop_period <= setup_params.freq_init;
     end else if (loop_valid_l2) begin
-      logic [FREQ_W-1:0] freq_sum;
-      logic signed [FREQ_SUM_W-1:0] above_max;
-      logic signed [FREQ_SUM_W-1:0] from_min;
-      freq_sum = loop_freq + loop_step_l2;
-      above_max = $signed(FREQ_SUM_W'(loop_freq)) + FREQ_SUM_W'(loop_step_high_l2);
-      from_min = $signed(FREQ_SUM_W'(loop_freq)) + FREQ_SUM_W'(loop_step_low_l2);
-      if (from_min < 0) begin
-        loop_freq <= FREQ_MIN;
-      end else if (above_max >= 0) begin
-        loop_freq <= FREQ_MAX;
-      end else begin
-        loop_freq <= freq_sum;
-      end
+      loop_freq   <= freq_next;
+      loop_period <= freq_next[FREQ_W-1:FREQ_SHIFT];
     end
   end
 
   always_ff @(posedge clk) begin
     if (loop_valid_l2) begin
       loop_inc_l3 <= loop_flags_l2.first ? '0 :
-          POS_W'({loop_freq[FREQ_W-1:FREQ_SHIFT], 3'b000}) + POS_W'(loop_corr_l2);
+          POS_W'({loop_period, 3'b000}) + POS_W'(loop_corr_l2);
       loop_flags_l3 <= loop_flags_l2;
     end
   end
@@ -589,9 +649,9 @@ module brd_eq_nco
   always_ff @(posedge clk) begin
     if (loop_valid_l3) begin
       for (int lane = 0; lane < SAMPLES_PER_BEAT; lane++) begin
-        loop_lane_l4[lane] <= OFFSET_W'(lane) * OFFSET_W'(loop_freq[FREQ_W-1:FREQ_SHIFT]);
+        loop_lane_l4[lane] <= OFFSET_W'(lane) * OFFSET_W'(loop_period);
       end
-      loop_period_l4 <= loop_freq[FREQ_W-1:FREQ_SHIFT];
+      loop_period_l4 <= loop_period;
       loop_flags_l4  <= loop_flags_l3;
     end
   end
@@ -635,6 +695,17 @@ module brd_eq_nco
   always_ff @(posedge clk) begin
     if (fifo_push) begin
       fifo_entries[fifo_wr_ptr] <= fifo_new;
+    end
+  end
+
+  // The head has its own register, like the error queue's, because the
+  // window drop and the issue checks behind it fill the cycle.
+  always_ff @(posedge clk) begin
+    if (issue_beat) begin
+      fifo_head <= (fifo_push && fifo_wr_ptr == fifo_rd_ptr + FIFO_PTR_W'(1)) ? fifo_new :
+          fifo_entries[fifo_rd_ptr+FIFO_PTR_W'(1)];
+    end else if (fifo_push && fifo_wr_ptr == fifo_rd_ptr) begin
+      fifo_head <= fifo_new;
     end
   end
 

@@ -217,33 +217,68 @@ module brd_eq_regs
 
   assign merged = (read_word & ~strobe_mask) | (apb_pwdata & strobe_mask);
 
+  // Each check merges the write data with its own register word, not with
+  // the read word, so the address only selects among finished checks. CTRL,
+  // CLEAR and the coefficient writes take their own merged words too.
+  function automatic logic [31:0] merge(input logic [31:0] word, input logic [31:0] mask,
+                                        input logic [31:0] data);
+    return (word & ~mask) | (data & mask);
+  endfunction
+
+  logic [31:0] ctrl_merged;
+  logic [31:0] freq_init_merged;
+  logic [31:0] loop_gain_merged;
+  logic [31:0] target_merged;
+  logic [31:0] zps_merged;
+  logic [31:0] mode_merged;
+  logic [31:0] sync_ctrl_merged;
+  logic [31:0] lms_merged;
+  logic [31:0] read_beats_merged;
+  logic [31:0] coef_merged;
+
+  assign ctrl_merged = merge('0, strobe_mask, apb_pwdata);
+  assign freq_init_merged = merge(freq_init_word, strobe_mask, apb_pwdata);
+  assign loop_gain_merged = merge(loop_gain_word, strobe_mask, apb_pwdata);
+  assign target_merged = merge(target_word, strobe_mask, apb_pwdata);
+  assign zps_merged = merge(zps_word, strobe_mask, apb_pwdata);
+  assign mode_merged = merge(mode_word, strobe_mask, apb_pwdata);
+  assign sync_ctrl_merged = merge(sync_ctrl_word, strobe_mask, apb_pwdata);
+  assign lms_merged = merge(lms_word, strobe_mask, apb_pwdata);
+  assign read_beats_merged = merge(read_beats_word, strobe_mask, apb_pwdata);
+  assign coef_merged = merge(shadow_word, strobe_mask, apb_pwdata);
+
   always_comb begin
     write_legal = 1'b1;
     case (apb_paddr)
-      REG_CTRL: write_legal = (merged & ~CTRL_FIELDS) == '0;
+      REG_CTRL: write_legal = (ctrl_merged & ~CTRL_FIELDS) == '0;
       REG_FREQ_INIT: begin
-        write_legal = (merged & ~FREQ_INIT_FIELDS) == '0 && merged >= 32'(FREQ_INIT_MIN) &&
-            merged <= 32'(FREQ_INIT_MAX);
+        write_legal = (freq_init_merged & ~FREQ_INIT_FIELDS) == '0 &&
+            freq_init_merged >= 32'(FREQ_INIT_MIN) && freq_init_merged <= 32'(FREQ_INIT_MAX);
       end
-      REG_LOOP_GAIN: write_legal = (merged & ~LOOP_GAIN_FIELDS) == '0;
-      REG_TARGET: write_legal = (merged & ~TARGET_FIELDS) == '0;
+      REG_LOOP_GAIN: write_legal = (loop_gain_merged & ~LOOP_GAIN_FIELDS) == '0;
+      REG_TARGET: write_legal = (target_merged & ~TARGET_FIELDS) == '0;
       // The gap field can hold no value above GAP_LOG2_MAX, so its upper
       // compare is constant at this package.
       /* verilator lint_off CMPCONST */
       REG_ZPS: begin
-        write_legal = (merged & ~ZPS_FIELDS) == '0 && merged[4:0] != '0 &&
-            merged[4:0] <= 5'(ZPS_BEATS_MAX) && 32'(merged[10:8]) >= GAP_LOG2_MIN &&
-            32'(merged[10:8]) <= GAP_LOG2_MAX && 32'(merged[4:0]) <= (32'd1 << merged[10:8]);
+        write_legal = (zps_merged & ~ZPS_FIELDS) == '0 && zps_merged[4:0] != '0 &&
+            zps_merged[4:0] <= 5'(ZPS_BEATS_MAX) && 32'(zps_merged[10:8]) >= GAP_LOG2_MIN &&
+            32'(zps_merged[10:8]) <= GAP_LOG2_MAX &&
+            32'(zps_merged[4:0]) <= (32'd1 << zps_merged[10:8]);
       end
       /* verilator lint_on CMPCONST */
-      REG_MODE: write_legal = (merged & ~MODE_FIELDS) == '0 && merged[25:16] != '0;
+      REG_MODE: write_legal = (mode_merged & ~MODE_FIELDS) == '0 && mode_merged[25:16] != '0;
       REG_SYNC_CTRL: begin
-        write_legal = (merged & ~SYNC_CTRL_FIELDS) == '0 && merged[5:0] >= 6'(SM_LEN_MIN) &&
-            merged[5:0] <= 6'(SM_LEN_MAX) && merged[29:16] != '0;
+        write_legal = (sync_ctrl_merged & ~SYNC_CTRL_FIELDS) == '0 &&
+            sync_ctrl_merged[5:0] >= 6'(SM_LEN_MIN) && sync_ctrl_merged[5:0] <= 6'(SM_LEN_MAX) &&
+            sync_ctrl_merged[29:16] != '0;
       end
-      REG_LMS: write_legal = (merged & ~LMS_FIELDS) == '0;
-      REG_READ_BEATS_MAX: write_legal = (merged & ~READ_BEATS_FIELDS) == '0 && merged[15:0] != '0;
-      default: write_legal = !coef_hit || (merged & ~COEF_FIELDS) == '0;
+      REG_LMS: write_legal = (lms_merged & ~LMS_FIELDS) == '0;
+      REG_READ_BEATS_MAX: begin
+        write_legal = (read_beats_merged & ~READ_BEATS_FIELDS) == '0 &&
+            read_beats_merged[15:0] != '0;
+      end
+      default: write_legal = !coef_hit || (coef_merged & ~COEF_FIELDS) == '0;
     endcase
   end
 
@@ -267,8 +302,8 @@ module brd_eq_regs
   logic [N_TAPS-1:0] coef_write;
 
   assign write_accept = access && apb_pwrite && !apb_pslverr;
-  assign load_write = write_accept && ctrl_hit && merged[CTRL_COEF_LOAD];
-  assign counter_clear = write_accept && ctrl_hit && merged[CTRL_CLEAR];
+  assign load_write = write_accept && ctrl_hit && ctrl_merged[CTRL_COEF_LOAD];
+  assign counter_clear = write_accept && ctrl_hit && ctrl_merged[CTRL_CLEAR];
 
   always_comb begin
     for (int tap = 0; tap < N_TAPS; tap++) begin
@@ -306,7 +341,7 @@ module brd_eq_regs
       if (!rst_n) begin
         shadow_coef[tap] <= coef_reset(N_TAPS, tap);
       end else if (coef_write[tap]) begin
-        shadow_coef[tap] <= merged[COEF_W-1:0];
+        shadow_coef[tap] <= coef_merged[COEF_W-1:0];
       end
     end
   end

@@ -59,30 +59,37 @@ module brd_eq_sync
 
   // Weights of a read, newest sample first
   // w(l) = P(l) + 2 P(l - 1) + P(l - 2) - 2 with P(-1) = P(-2) = 0, and
-  // sample y(k_end - q) takes w(SM_LEN - 1 - q).
+  // sample y(k_end - q) takes w(SM_LEN - 1 - q). Every slot forms its own
+  // weights, and the beat's read selects among them, so the shift by SM_LEN
+  // does not wait for the read.
   /* verilator lint_off UNUSEDSIGNAL */
   brd_eq_params_t beat_params;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SM_LEN_MAX+1:0] padded_pattern;
-  weight_t [SM_LEN_MAX-1:0] reversed_weights;
+  weight_t [READ_SLOTS-1:0][SM_LEN_MAX-1:0] slot_weights;
   weight_t [SM_LEN_MAX-1:0] beat_weights;
-  logic [LENGTH_W-1:0] unused_length;
 
   assign beat_params = in_units_params[fir_units_beat.read];
-  assign padded_pattern = {beat_params.sync_pattern, 2'b00};
-  assign unused_length = LENGTH_W'(SM_LEN_MAX) - LENGTH_W'(beat_params.sm_len);
 
   always_comb begin
-    for (int l = 0; l < SM_LEN_MAX; l++) begin
-      logic [2:0] level;
-      level = 3'(padded_pattern[l+2]) + {1'b0, padded_pattern[l+1], 1'b0} + 3'(padded_pattern[l]);
-      reversed_weights[SM_LEN_MAX-1-l].negative = level < 3'd2;
-      reversed_weights[SM_LEN_MAX-1-l].twice = level == 3'd0 || level == 3'd4;
-      reversed_weights[SM_LEN_MAX-1-l].once = level == 3'd1 || level == 3'd3;
+    for (int slot = 0; slot < READ_SLOTS; slot++) begin
+      logic [SM_LEN_MAX+1:0] padded_pattern;
+      weight_t [SM_LEN_MAX-1:0] reversed_weights;
+      logic [LENGTH_W-1:0] unused_length;
+      padded_pattern = {in_units_params[slot].sync_pattern, 2'b00};
+      unused_length = LENGTH_W'(SM_LEN_MAX) - LENGTH_W'(in_units_params[slot].sm_len);
+      for (int l = 0; l < SM_LEN_MAX; l++) begin
+        logic [2:0] level;
+        level = 3'(padded_pattern[l+2]) + {1'b0, padded_pattern[l+1], 1'b0} +
+            3'(padded_pattern[l]);
+        reversed_weights[SM_LEN_MAX-1-l].negative = level < 3'd2;
+        reversed_weights[SM_LEN_MAX-1-l].twice = level == 3'd0 || level == 3'd4;
+        reversed_weights[SM_LEN_MAX-1-l].once = level == 3'd1 || level == 3'd3;
+      end
+      slot_weights[slot] = reversed_weights >> ($bits(weight_t) * 32'(unused_length));
     end
   end
 
-  assign beat_weights = reversed_weights >> ($bits(weight_t) * 32'(unused_length));
+  assign beat_weights = slot_weights[fir_units_beat.read];
 
   // Sample window, oldest beat at the bottom
   // The window is written by every beat of the read, and a first beat clears

@@ -332,9 +332,18 @@ module brd_eq_ted
   typedef logic signed [LOW_W-1:0] low_product_t;
   typedef logic signed [HIGH_W-1:0] high_product_t;
 
+  // The products of stage 4 take every sample and ideal value about a
+  // hundred times, so they read copies of both, each copy feeding a share of
+  // the products, to keep the fan-out of a flop low. The copies are kept,
+  // because synthesis joins equal registers otherwise.
+  localparam int VALUE_COPIES = IDEALS / 2;
+  localparam int ROW_COPIES = 3;
+
   logic valid_s3b;
   item_t item_s3b;
   read_t read_s3b;
+  (* keep *) samples_t [VALUE_COPIES-1:0] product_y_s3b;
+  (* keep *) ideal_t [ROW_COPIES-1:0] product_ideal_s3b;
   logic has_next_s3b;
   logic [SAMPLES_PER_BEAT-1:0][1:0][1:0][METRIC_W-1:0] least_s3b;
   difference_t [SAMPLES_PER_BEAT-1:0][1:0][1:0] first_difference_s3b;
@@ -356,6 +365,12 @@ module brd_eq_ted
     if (valid_s3) begin
       item_s3b <= item_s3;
       read_s3b <= read_s3;
+      for (int copy = 0; copy < VALUE_COPIES; copy++) begin
+        product_y_s3b[copy] <= item_s3.y;
+      end
+      for (int copy = 0; copy < ROW_COPIES; copy++) begin
+        product_ideal_s3b[copy] <= read_s3.ideal;
+      end
       has_next_s3b <= has_next_s3;
       first_difference_s3b <= first_difference_s3;
       for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
@@ -378,19 +393,23 @@ module brd_eq_ted
   difference_t [SAMPLES_PER_BEAT-1:0][1:0][1:0] first_difference_s4;
   low_product_t [ROWS-1:0][IDEALS-1:0] low_product_s4;
   high_product_t [ROWS-1:0][IDEALS-1:0] high_product_s4;
-  logic [ROWS-1:0][OUT_W-1:0] rows;
-  logic [OUT_W-1:0] entered_y_q;
+  logic [VALUE_COPIES-1:0][ROWS-1:0][OUT_W-1:0] rows;
+  (* keep *) logic [VALUE_COPIES-1:0][OUT_W-1:0] entered_y_q;
 
   always_ff @(posedge clk) begin
     if (valid_s3b) begin
-      entered_y_q <= item_s3b.y[SAMPLES_PER_BEAT-1];
+      for (int copy = 0; copy < VALUE_COPIES; copy++) begin
+        entered_y_q[copy] <= product_y_s3b[copy][SAMPLES_PER_BEAT-1];
+      end
     end
   end
 
   always_comb begin
-    rows[0] = entered_y_q;
-    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
-      rows[sample+1] = item_s3b.y[sample];
+    for (int copy = 0; copy < VALUE_COPIES; copy++) begin
+      rows[copy][0] = entered_y_q[copy];
+      for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+        rows[copy][sample+1] = product_y_s3b[copy][sample];
+      end
     end
   end
 
@@ -418,14 +437,16 @@ module brd_eq_ted
         for (int value = 0; value < IDEALS; value++) begin
           logic signed [LOW_BITS:0] low_row;
           logic signed [OUT_W-LOW_BITS-1:0] high_row;
-          low_row = $signed({1'b0, rows[row][LOW_BITS-1:0]});
-          high_row = $signed(rows[row][OUT_W-1:LOW_BITS]);
+          ideal_value_t ideal;
+          low_row = $signed({1'b0, rows[value/2][row][LOW_BITS-1:0]});
+          high_row = $signed(rows[value/2][row][OUT_W-1:LOW_BITS]);
+          ideal = product_ideal_s3b[row*ROW_COPIES/ROWS][value];
           if (row == 0 && item_s3b.first) begin
             low_product_s4[row][value]  <= '0;
             high_product_s4[row][value] <= '0;
           end else begin
-            low_product_s4[row][value]  <= LOW_W'(low_row * read_s3b.ideal[value]);
-            high_product_s4[row][value] <= HIGH_W'(high_row * read_s3b.ideal[value]);
+            low_product_s4[row][value]  <= LOW_W'(low_row * ideal);
+            high_product_s4[row][value] <= HIGH_W'(high_row * ideal);
           end
         end
       end
@@ -497,14 +518,48 @@ module brd_eq_ted
     end
   end
 
+  // Mark state of the beat entering stage 4
+  // The slot's mark registers are taken as they will be after this edge, with
+  // a mark or clear of this cycle bypassed, so that the beat's modes and
+  // forced bits reach stage 5 from flops and the chain starts at once.
+  logic after_mark_s4;
+  logic data_s4;
+  logic all_data_s4;
+  logic [BITS-1:0] forced_s4;
+  logic [BITS-1:0] forced_value_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3b) begin
+      logic hit;
+      logic found;
+      logic [BEAT_W-1:0] beat;
+      logic [BEAT_W-1:0] last;
+      logic full_last;
+      logic [BITS-1:0] force_bits;
+      logic [BITS-1:0] value_bits;
+      logic at_mark;
+      hit = mark_set && sync_units_mark.read == item_s3b.read;
+      found = hit || (mark_found_q[item_s3b.read] &&
+                      !(mark_clear && item_s4.read == item_s3b.read));
+      beat = hit ? sync_units_mark.beat : mark_beat_q[item_s3b.read];
+      last = hit ? sync_units_mark.beat + BEAT_W'(SECTOR_BEATS) : mark_last_q[item_s3b.read];
+      full_last = hit ? sync_units_mark.offset == 3'd7 : mark_full_last_q[item_s3b.read];
+      force_bits = hit ? mark_force : mark_force_q[item_s3b.read];
+      value_bits = hit ? mark_value : mark_value_q[item_s3b.read];
+      at_mark = found && item_s3b.beat == beat;
+      after_mark_s4 <= found && item_s3b.beat > beat;
+      data_s4 <= found && item_s3b.beat > beat && item_s3b.beat <= last;
+      all_data_s4 <= item_s3b.beat < last || (item_s3b.beat == last && full_last);
+      forced_s4 <= at_mark ? force_bits : '0;
+      forced_value_s4 <= value_bits;
+    end
+  end
+
   // Stage 5: modes and the decision chain
-  logic found;
   logic after_mark;
   logic data;
-  logic mark_beat;
   logic preamble;
   logic all_data;
-  logic [BEAT_W-1:0] last_beat;
   logic [CARRIED-1:0] carried_q;
   logic [BITS-1:0] bits;
   logic [SAMPLES_PER_BEAT-1:0][1:0][1:0] decide;
@@ -512,14 +567,10 @@ module brd_eq_ted
   logic [1:0][OUT_W-1:0] previous_y_q;
   logic regular;
 
-  assign found = mark_found_q[item_s4.read];
-  assign last_beat = mark_last_q[item_s4.read];
-  assign after_mark = found && item_s4.beat > mark_beat_q[item_s4.read];
-  assign data = after_mark && item_s4.beat <= last_beat;
-  assign mark_beat = found && item_s4.beat == mark_beat_q[item_s4.read];
+  assign after_mark = after_mark_s4;
+  assign data = data_s4;
   assign preamble = !after_mark && (item_s4.acq || item_s4.sync_window);
-  assign all_data = item_s4.beat < last_beat ||
-      (item_s4.beat == last_beat && mark_full_last_q[item_s4.read]);
+  assign all_data = all_data_s4;
   assign mark_clear = valid_s4 && !has_next_s4;
 
   always_comb begin
@@ -546,12 +597,11 @@ module brd_eq_ted
       end
     end
     for (int index = 0; index < CARRIED; index++) begin
-      bits[index] = (mark_beat && mark_force_q[item_s4.read][index]) ?
-          mark_value_q[item_s4.read][index] : carried_q[index];
+      bits[index] = forced_s4[index] ? forced_value_s4[index] : carried_q[index];
     end
     for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
-      if (mark_beat && mark_force_q[item_s4.read][CARRIED+sample]) begin
-        bits[CARRIED+sample] = mark_value_q[item_s4.read][CARRIED+sample];
+      if (forced_s4[CARRIED+sample]) begin
+        bits[CARRIED+sample] = forced_value_s4[CARRIED+sample];
       end else begin
         bits[CARRIED+sample] = decide[sample][bits[CARRIED+sample-1]][bits[CARRIED+sample-2]];
       end

@@ -24,6 +24,19 @@ bind brd_eq_core brd_eq_core_checker #(
     .chain_read       (u_ted.item_s4.read),
     .chain_beat       (u_ted.item_s4.beat),
     .chain_last       (!u_ted.has_next_s4),
+    .chain_modes_current(
+        u_ted.after_mark_s4 == (u_ted.mark_found_q[u_ted.item_s4.read] &&
+                                u_ted.item_s4.beat > u_ted.mark_beat_q[u_ted.item_s4.read]) &&
+        u_ted.data_s4 == (u_ted.after_mark_s4 &&
+                          u_ted.item_s4.beat <= u_ted.mark_last_q[u_ted.item_s4.read]) &&
+        (!u_ted.data_s4 ||
+         u_ted.all_data_s4 == (u_ted.item_s4.beat < u_ted.mark_last_q[u_ted.item_s4.read] ||
+                               (u_ted.item_s4.beat == u_ted.mark_last_q[u_ted.item_s4.read] &&
+                                u_ted.mark_full_last_q[u_ted.item_s4.read]))) &&
+        u_ted.forced_s4 == ((u_ted.mark_found_q[u_ted.item_s4.read] &&
+                             u_ted.item_s4.beat == u_ted.mark_beat_q[u_ted.item_s4.read]) ?
+                            u_ted.mark_force_q[u_ted.item_s4.read] : '0) &&
+        (u_ted.forced_s4 & (u_ted.forced_value_s4 ^ u_ted.mark_value_q[u_ted.item_s4.read])) == '0),
     .lms_load         (u_lms.load),
     .lms_store        (u_lms.store),
     .lms_take_stored  (u_lms.take_stored),
@@ -31,6 +44,9 @@ bind brd_eq_core brd_eq_core_checker #(
     .lms_single_next  (u_lms.single_next),
     .lms_dropping     (u_lms.dropping_q),
     .lms_pair_fits    (u_lms.pair_fits),
+    .lms_single_leaves(u_lms.single_leaves),
+    .lms_pair_acc     ({u_lms.acc_q[(N_TAPS-1)/2+1], u_lms.acc_q[(N_TAPS-1)/2-1]}),
+    .lms_pair_step    (u_lms.head_q.pair),
     .lms_stored       (u_lms.stored_q),
     .lms_head_valid   (u_lms.head_valid_q),
     .lms_head_global  (u_lms.head_q.global_beat),

@@ -30,6 +30,7 @@ module brd_eq_core_checker
     input logic         [READ_ID_W-1:0]            chain_read,
     input logic         [   BEAT_W-1:0]            chain_beat,
     input logic                                    chain_last,
+    input logic                                    chain_modes_current,
     input logic                                    lms_load,
     input logic                                    lms_store,
     input logic                                    lms_take_stored,
@@ -37,6 +38,9 @@ module brd_eq_core_checker
     input logic         [ N_TAPS-4:0][  ACC_W:0]   lms_single_next,
     input logic                                    lms_dropping,
     input logic                                    lms_pair_fits,
+    input logic         [ N_TAPS-4:0][      1:0]   lms_single_leaves,
+    input logic         [          1:0][ACC_W-1:0]   lms_pair_acc,
+    input logic signed  [        ACC_W-1:0]          lms_pair_step,
     input logic         [  $clog2(QUEUE_DEPTH):0]  lms_stored,
     input logic                                    lms_head_valid,
     input logic         [ GLOBAL_W-1:0]            lms_head_global,
@@ -266,5 +270,35 @@ module brd_eq_core_checker
 
   c_lms_clamp_high: cover property (@(posedge clk) disable iff (!rst_n) lms_apply && lms_clamp_high);
   c_lms_clamp_low: cover property (@(posedge clk) disable iff (!rst_n) lms_apply && lms_clamp_low);
+
+  // The modes and forced bits of stage 4 are registered from the next state
+  // of the mark registers, and must match them as they stand. The bind
+  // compares all_data only in DATA beats, the only ones that use it, because
+  // the mark registers of a slot without a mark may be unknown.
+  assert property (@(posedge clk) disable iff (!rst_n) chain_valid |-> chain_modes_current)
+  else $error("timing detector modes of beat %0d differ from the mark registers", chain_beat);
+
+  // The range checks of the accumulators look at the low bits' borrow alone,
+  // and must agree with the full differences
+  logic lms_leaves_agree;
+  logic [1:0][ACC_W:0] lms_pair_next;
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      lms_pair_next[side] = (ACC_W + 1)'($signed(lms_pair_acc[side])) - (ACC_W + 1)'(lms_pair_step);
+    end
+    lms_leaves_agree = lms_pair_fits ==
+        (lms_pair_next[0][ACC_W] == lms_pair_next[0][ACC_W-1] &&
+         lms_pair_next[1][ACC_W] == lms_pair_next[1][ACC_W-1]);
+    for (int index = 0; index < N_TAPS - 3; index++) begin
+      if (lms_single_leaves[index] != {lms_single_next[index][ACC_W:ACC_W-1] == 2'b01,
+                                       lms_single_next[index][ACC_W:ACC_W-1] == 2'b10}) begin
+        lms_leaves_agree = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lms_apply |-> lms_leaves_agree)
+  else $error("LMS range check differs from the full difference");
 
 endmodule

@@ -32,7 +32,7 @@ bind brd_eq_nco brd_eq_nco_checker #(
     .jump_needed     (jump_needed),
     .loop_read       (loop_read),
     .loop_beat       (loop_beat),
-    .queue_head      (queue_entries[queue_rd_ptr]),
+    .queue_head      (queue_head),
     .queue_count     (queue_count),
     .queue_push      (queue_push),
     .ted_valid_r     (ted_valid_r),
@@ -43,5 +43,9 @@ bind brd_eq_nco brd_eq_nco_checker #(
     .zps_jump_phase  (zps_jump_phase),
     .fifo_count      (fifo_count),
     .fifo_push       (fifo_push),
-    .lms_outstanding (lms_outstanding)
+    .lms_outstanding (lms_outstanding),
+    .fifo_head_current(fifo_head == fifo_entries[fifo_rd_ptr]),
+    .queue_head_current(queue_head == queue_entries[queue_rd_ptr]),
+    .gain_current(loop_gain_acq == (loop_beat >= BEAT_W'(read_bounds.gain_acq_start) &&
+                                    loop_beat < BEAT_W'(read_bounds.gain_acq_end)))
 );

@@ -46,7 +46,11 @@ module brd_eq_nco_checker
     input logic signed [   PERIOD_W-1:0] zps_jump_phase,
     input logic [                 3:0] fifo_count,
     input logic                        fifo_push,
-    input logic [$clog2(D_L):0]        lms_outstanding
+    input logic [$clog2(D_L):0]        lms_outstanding,
+    // Registered heads and gain mode against what they stand for
+    input logic                        fifo_head_current,
+    input logic                        queue_head_current,
+    input logic                        gain_current
 );
 
   localparam int WINDOW_BEATS = 5;
@@ -185,6 +189,16 @@ module brd_eq_nco_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       nco_interp_valid && !nco_interp_beat.end_token |-> !nco_interp_beat.length_error)
   else $error("length error on a beat that is not an end token");
+
+  // Registered copies
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> fifo_head_current)
+  else $error("position FIFO head register differs from the entry at the read pointer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count != '0 |-> queue_head_current)
+  else $error("error queue head register differs from the entry at the read pointer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) loop_run |-> gain_current)
+  else $error("gain mode flop differs from the bounds of the loop beat");
 
   // Issue cases
   cover property (@(posedge clk) disable iff (!rst_n) issue_beat && distance == 3'd2);
