@@ -25,12 +25,13 @@ CHAIN_NAMES = {
 REGISTERS = {"loop_gain": "0B070A08", "zps": "00000610", "mode": "00400048", "preamble": 2048}
 
 
-def build_driver(build_dir):
-    command = ["make", "--no-print-directory", "-s", "-f", "dv/model/study.mk",
-               "study-eq-driver", f"STUDY_BUILD_DIR={build_dir}"]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0:
-        raise StudyError("driver build failed:\n" + result.stdout + result.stderr)
+def build_driver(build_dir, build=True):
+    if build:
+        command = ["make", "--no-print-directory", "-s", "-f", "dv/model/study.mk",
+                   "study-eq-driver", f"STUDY_BUILD_DIR={build_dir}"]
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            raise StudyError("driver build failed:\n" + result.stdout + result.stderr)
     driver = ROOT / build_dir / "brd_eq_study"
     if not driver.is_file():
         raise StudyError(f"driver {driver} was not built")
@@ -54,12 +55,12 @@ def study_log(build_dir, name):
 class Runner:
     """The study driver with the shared result cache."""
 
-    def __init__(self, build_dir, threads, seed, log):
+    def __init__(self, build_dir, threads, seed, log, build=True):
         self.threads = threads
         self.seed = seed
         self.log = log
         self.cache_dir = ROOT / build_dir / "cache"
-        self.driver = build_driver(build_dir)
+        self.driver = build_driver(build_dir, build)
         self.seconds = 0.0
 
     def run(self, record, arguments):
@@ -167,13 +168,16 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--threads", type=int, default=min(4, default_threads()))
     parser.add_argument("--build-dir", default="build/study")
+    parser.add_argument("--no-build", action="store_true",
+                        help="take the driver already built in the build folder, so that a resumed "
+                             "run keeps its cached points after a change to the model sources")
     args = parser.parse_args()
 
     out_dir, log = study_log(args.build_dir, "eq_fer")
     start = time.monotonic()
     log(f"equalizer error rate: {args.reads} reads a point, {args.threads} threads, "
         f"seed {args.seed}, registers {REGISTERS}")
-    runner = Runner(args.build_dir, args.threads, args.seed, log)
+    runner = Runner(args.build_dir, args.threads, args.seed, log, not args.no_build)
     grids = {"fixed": args.fixed_snr, "float": args.float_snr, "ideal": args.ideal_snr}
     wide_reads = args.wide_reads or args.reads
     results = {"reads": args.reads, "wide_reads": wide_reads, "seed": args.seed,
