@@ -603,7 +603,7 @@ s8_w128_e5      8         128  24  5  4,096
 s6_w48_e8       6         48   12  8  776
 ==============  ========  ===  ==  =  ======
 
-The tests of ``dv/tests/det_top.list`` are ``random`` (at every configuration), ``framing`` (early and missing tlast, a one-beat sector, a sector shorter than a window, a one-beat sector after a full one), ``saturated`` (a long stretch of samples at the largest value, row D3), ``gain_change`` (row D4), ``commit_one_beat`` and ``commit_first_beat`` (row D2, two commits around a one-beat sector and a commit or copy in the cycle of a first beat), ``commit_pending`` (a second commit and shadow writes while pending), ``regs`` and ``counters`` (every register, legal and illegal accesses, partial strobes, CLEAR in the cycle a sector is counted), ``reset_mid`` (reset in mid-sector, then an APB access and a beat in the first cycle after it) and ``perf``. Most runs start from a random state. ``brd_det_chain_tb`` feeds the detector's output straight into brd_top at the shipped sizes and checks the decoded output and status against the decoder's model fed by the detector's model.
+The tests of ``dv/tests/det_top.list`` are ``random`` (at every configuration), ``framing`` (early and missing tlast, a one-beat sector, a sector shorter than a window, a one-beat sector after a full one), ``saturated`` (a long stretch of samples at the largest value, row D3), ``gain_change`` (row D4), ``commit_one_beat`` and ``commit_first_beat`` (row D2, two commits around a one-beat sector and a commit or copy in the cycle of a first beat), ``commit_pending`` (a second commit and shadow writes while pending, then a commit that waits for a sector's windows with the input stopped at the sector's end and the output always ready), ``regs`` and ``counters`` (every register, legal and illegal accesses, partial strobes, CLEAR in the cycle a sector is counted), ``reset_mid`` (reset in mid-sector, then an APB access and a beat in the first cycle after it) and ``perf``. Most runs start from a random state. ``brd_det_chain_tb`` feeds the detector's output straight into brd_top at the shipped sizes and checks the decoded output and status against the decoder's model fed by the detector's model.
 
 ``brd_det_engine_tb`` tests the engine alone against the model, playing the slicer and the merge with writes far ahead of the forward pass or just in front of it, opens and closes at every allowed time, both banks, one-beat windows, windows shorter than A, saturated samples, a slow reader and a reset in mid-traffic. It also checks that a window takes at most W + A cycles in steady state. Its lines in ``dv/tests/det_units.list`` also run in Verilator, at both file lists.
 
@@ -957,7 +957,11 @@ an LMS accumulator at its clamp       ``c_lms_clamp_high`` and ``c_lms_clamp_low
 
 The two LMS clamp statements were first never hit. No top-level test drives an accumulator to its limit: six reads at LMS_MU = 0 with every target at 127, and twelve reads with a wider pulse (PW50 = 3), left the single taps at an equilibrium inside the range, at most 395 in magnitude, because the sign-error update settles where the FIR meets its targets as well as its range allows. The two statements are now in the brd_eq_core checker, which the core bench binds as well as the top-level builds, and the core bench's lines with seeds 1, 3 and 12 hit them.
 
-Of the 23 other points of that run that were not hit, the carried-state bins of the mark are now hit by six more seeds of the ``decision_state`` test. Eight points are waived in ``dv/coverage/eq_cover_waivers.txt`` with their reasons. No run can reach four of them: the NCO waiting for an LMS decision, and the three bins of the register cross that no access can fill (``unaligned_x_taken``, ``unmapped_x_taken`` and ``sync_pattern_x_refused``). The other four can be reached, but no test builds them yet: a first beat waiting for a free parameter slot, which needs four short reads in flight with the output held, and the ``low``, ``slow`` and ``high`` bins of FREQ_INIT, because the ``offsets`` test writes FREQ_INIT only at the ends of its range and at 1.0. A change of that test that waits for each sector before the next write stopped the coverage build in Verilator's code generation and was dropped. With these, a run of the equalizer's part of the target alone (41 runs) hit 242 of 242 points, 8 waived, and the whole target has not been run since.
+Of the 23 other points of that run that were not hit, the carried-state bins of the mark are now hit by six more seeds of the ``decision_state`` test. Eight points are waived in ``dv/coverage/eq_cover_waivers.txt`` with their reasons. No run can reach four of them: the NCO waiting for an LMS decision, and the three bins of the register cross that no access can fill (``unaligned_x_taken``, ``unmapped_x_taken`` and ``sync_pattern_x_refused``). The other four can be reached, but no test builds them yet: a first beat waiting for a free parameter slot, which needs four short reads in flight with the output held, and the ``low``, ``slow`` and ``high`` bins of FREQ_INIT, because the ``offsets`` test wrote FREQ_INIT only at the ends of its range and at 1.0. With these, a run of the equalizer's part of the target alone (41 runs) hit 242 of 242 points, 8 waived.
+
+The four reachable points are now hit and their waivers are gone. ``back_to_back`` ends with six reads of three beats each against a held output, which made a first beat wait for a free slot 269 times, and ``offsets`` also writes FREQ_INIT = 1,000,000, 1,047,000 and 1,080,000 with the channel at the same period, which hit the ``low``, ``slow`` and ``high`` bins once each. The equalizer's part of the target alone then hit 246 of 246 points with 4 waived, and 100% of lines and branches after exclusions.
+
+A whole ``make coverage`` (in the CI run of the commit before these changes) hit every equalizer point but missed two cover statements of the brd_det_top checker that came with the detector's bounded proofs: a sector's last beat leaving more than half the latency bound after its last input beat with the output never held, and a pending COMMIT that completes after waiting with the input stopped at a sector end. No coverage run kept the output always ready. ``commit_pending`` now ends with such a sector and commit, and the detector's part of the target alone hit both, once at each configuration, with 148 of 148 detector points.
 
 Continuous integration
 ----------------------
