@@ -571,11 +571,11 @@ The framing, sector order, credit, port and loop rules of brd_eq_top are proved 
 ==============  ==============  ==========================================================  ======================  =========
 proof           units           what is proved                                              method                  time
 ==============  ==============  ==========================================================  ======================  =========
-eq_loop         brd_eq_nco      the step into beat m takes the error of beat m - D_T of     k-induction, 3 steps    234 s
+eq_loop         brd_eq_nco      the step into beat m takes the error of beat m - D_T of     k-induction, 3 steps    223 s
                                 the loop's own read with its value, no error of another
                                 read enters the error queue, and no queued error is taken
                                 by the step of another beat
-eq_order        brd_eq_in,      every accepted input beat reaches the NCO with the slot,    k-induction, 1 step     197 s
+eq_order        brd_eq_in,      every accepted input beat reaches the NCO with the slot,    k-induction, 1 step     182 s
                 brd_eq_out,     first, last and length error flags of a reference
                 brd_eq_interp,  framing (tlast, or beat READ_BEATS_MAX - 1 without it),
                 brd_eq_fir      every output beat belongs to the oldest read whose sector
@@ -583,16 +583,16 @@ eq_order        brd_eq_in,      every accepted input beat reaches the NCO with t
                                 exactly the beats of the read's outcome, and a held beat
                                 stays offered with its tag, in every cycle and for every
                                 read, a read that reuses a parameter slot included
-eq_credit       same as         the output queue is never written when full, at most 64     k-induction, 2 steps    96 s
+eq_credit       same as         the output queue is never written when full, at most 64     k-induction, 2 steps    118 s
                 eq_order        credits are taken, and every credit taken is a beat or
                                 token in flight, a formed beat waiting or pushed, or a
                                 beat in the queue
-eq_handshake    same, with      s_axis_tready, m_axis_tvalid and apb_pready are low in      k-induction, 2 steps    8 s
+eq_handshake    same, with      s_axis_tready, m_axis_tvalid and apb_pready are low in      k-induction, 2 steps    37 s
                 brd_eq_regs     reset, and an offered beat that is held keeps its data and
                                 tlast while it is offered, with reset asserted at any time
 ==============  ==============  ==========================================================  ======================  =========
 
-The times are wall-clock times of the check tasks (``make formal-<name>``) on the shared 8-core machine at a load of 40 to 50. The covers of eq_order and eq_credit took 360 s and 413 s there, so those two proofs have a wall-clock limit of 900 s and the other two keep theirs (600 s and 300 s).
+The times are wall-clock times of the check tasks (``make formal-<name>``) in one run of all twelve runs of these proofs, three at a time, on the shared 8-core machine at a load of 25 to 30. The covers of eq_order and eq_credit took 321 s and 266 s in that run, and 360 s and 413 s in earlier runs at a load of 40 to 50, so those two proofs have a wall-clock limit of 900 s and the other two keep theirs (600 s and 300 s).
 
 Units cut to models
 ~~~~~~~~~~~~~~~~~~~
@@ -636,7 +636,7 @@ Earlier forms of these proofs had more cuts, which are gone. The interpolator an
 Loop error order
 ~~~~~~~~~~~~~~~~
 
-A free input picks one timing error at the port, of any read. The wrapper notes its beat and value and whether it is an error of the loop's own read, and follows it into the error queue with the write pointer it takes. It asserts that only an error of the loop's own read enters the queue, that the step into beat m finds the picked error at the head of the queue with its value when the error is of beat m - D_T, and that no step of another beat takes it. Since any error can be picked, every step takes exactly the error of beat m - D_T. The proof closes by k-induction at 3 steps with lemmas on the queue (its count, pointers and the beats it holds, from the one the next step takes to the last pushed), on the beats issued and reserved in the loop, and on the place of the picked error. Its base task, a bounded run of 40 cycles without the lemmas, reaches the first step that takes an error (beat D_T = 32), so that its deliberate test bug fails with a trace.
+A free input picks one timing error at the port, of any read. The wrapper notes its beat and value and whether it is an error of the loop's own read, and follows it into the error queue with the write pointer it takes. It asserts that only an error of the loop's own read enters the queue, that the step into beat m finds the picked error at the head of the queue with its value when the error is of beat m - D_T, and that no step of another beat takes it. Since any error can be picked, every step takes exactly the error of beat m - D_T. The step reads the error from the head register of the queue, so the proof checks the picked error there. It closes by k-induction at 3 steps with lemmas on the queue (its count, pointers, the head register, which holds the entry at the read pointer, and the beats it holds, from the one the next step takes to the last pushed), on the beats issued and reserved in the loop, and on the place of the picked error. Its base task, a bounded run of 40 cycles without the lemmas, reaches the first step that takes an error (beat D_T = 32), so that its deliberate test bug fails with a trace.
 
 Sector order
 ~~~~~~~~~~~~

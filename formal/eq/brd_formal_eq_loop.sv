@@ -162,8 +162,7 @@ module brd_formal_eq_loop
       // The step into beat m takes the error of beat m - D_T
       a_error_used :
       assert (!(loop_step && watch_live_q && watch_beat_q == step_error_beat) ||
-              (watch_head &&
-               u_nco.queue_entries[u_nco.queue_rd_ptr] == -U_W'(watch_error_q)));
+              (watch_head && u_nco.queue_head == -U_W'(watch_error_q)));
       // and no other error
       a_no_other : assert (!(loop_step && watch_head) || watch_beat_q == step_error_beat);
     end
@@ -185,6 +184,9 @@ module brd_formal_eq_loop
       l_queue_count : assert (u_nco.queue_count <= (QUEUE_PTR_W + 1)'(D_T));
       l_queue_ptr :
       assert (u_nco.queue_wr_ptr == u_nco.queue_rd_ptr + QUEUE_PTR_W'(u_nco.queue_count));
+      l_queue_head :
+      assert (u_nco.queue_count == '0 ||
+              u_nco.queue_head == u_nco.queue_entries[u_nco.queue_rd_ptr]);
       l_popped :
       assert (popped == (u_nco.loop_beat >= BEAT_W'(D_T) ? step_error_beat : '0) &&
               u_nco.queue_push_beat <= u_nco.loop_beat);
