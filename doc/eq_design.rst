@@ -209,7 +209,7 @@ The LMS takes every formed beat from stage 6 of the timing detector, with the si
 
 Five stages form the update: the signed terms of every tap but MAIN_TAP (x, -x or 0), three levels of adds to the gradients G(i), and in the last stage the common gradient of the neighbours and every step (G * 2^4) >> LMS_MU. The update then enters a queue of 32 entries with its global beat number. The queue's head sits in its own register, so the accumulator update starts from flops.
 
-The head is applied as soon as the FIR has taken beat h + D_L - 1, the last beat that must not see it. Formed beats enter the FIR with consecutive global numbers, so the unit only counts them. The head is applied in the cycle in which beat h + D_L - 1 enters, or later, and beat h + D_L, which may enter in the next cycle, already sees it. Each tap other than MAIN_TAP and its neighbours takes its own step with the spec's clamp. The neighbours compute both new values and take them only when both fit, so their difference never changes. A step is narrower than an accumulator, so the bits above the step move by one at most, and a value leaves the range only from the top or bottom value of those bits. The range checks therefore take the borrow of the low bits alone, and the selects of the accumulators do not wait for the full difference.
+The head is applied as soon as the FIR has taken beat h + D_L - 1, the last beat that must not see it. Formed beats enter the FIR with consecutive global numbers, so the unit only counts them. The head is applied in the cycle in which beat h + D_L - 1 enters, or later, and beat h + D_L, which may enter in the next cycle, already sees it. The apply enables every accumulator, so its two checks of the head's age are set a cycle ahead in flops, one pair for each head that the next cycle can hold. Each tap other than MAIN_TAP and its neighbours takes its own step with the spec's clamp. The neighbours compute both new values and take them only when both fit, so their difference never changes. A step is narrower than an accumulator, so the bits above the step move by one at most, and a value leaves the range only from the top or bottom value of those bits. The range checks therefore take the borrow of the low bits alone, and the selects of the accumulators do not wait for the full difference.
 
 A COEF_LOAD is taken when the first formed beat of a read that has one enters the FIR. The beat uses the loaded set at once, the accumulators take it, and the queue is emptied. The updates of earlier beats still in the LMS pipeline are dropped as they arrive, until the update of the loading beat itself comes through. An end token with no formed beat and a load leaves its set in a carry register, and the next first beat takes it unless its own read loads. The load flag and set of each slot, its own COEF values or the carried ones, are prepared a cycle ahead, so only the select by read lies in front of the multipliers. A slot's registers must therefore hold still in the cycle before its read's first beat enters the FIR. The front gives many cycles more than that, and the bound checker asserts it.
 

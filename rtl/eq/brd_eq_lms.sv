@@ -277,16 +277,15 @@ module brd_eq_lms
   logic head_valid_q;
   update_t head_q;
   logic [GLOBAL_W-1:0] fir_next_q;
-  logic [GLOBAL_W-1:0] head_age;
+  logic head_due_q;
+  logic head_edge_q;
   logic head_free;
   logic take_stored;
   logic bypass;
   logic store;
   logic apply;
 
-  assign head_age = fir_next_q - head_q.global_beat;
-  assign apply = head_valid_q && !load && (head_age >= GLOBAL_W'(D_L) ||
-      (interp_fir_formed && head_age == GLOBAL_W'(D_L - 1)));
+  assign apply = head_valid_q && !load && (head_due_q || (interp_fir_formed && head_edge_q));
   assign head_free = !head_valid_q || apply;
   assign take_stored = head_free && stored_q != '0;
   assign bypass = push && head_free && stored_q == '0;
@@ -321,6 +320,29 @@ module brd_eq_lms
       stored_q <= stored_q + (QUEUE_W + 1)'(store) - (QUEUE_W + 1)'(take_stored);
       head_valid_q <= (head_valid_q && !apply) || take_stored || bypass;
     end
+  end
+
+  // Age of the head
+  // apply enables every accumulator, so its two age checks come from flops.
+  // They are formed for the beat count and the head of the next cycle, for
+  // each head that can be there, and the head's own select picks one.
+  logic [GLOBAL_W-1:0] fir_after;
+  logic [2:0][GLOBAL_W-1:0] age_after;
+
+  assign fir_after = fir_next_q + GLOBAL_W'(interp_fir_formed);
+  assign age_after[0] = fir_after - head_q.global_beat;
+  assign age_after[1] = fir_after - queue_q[read_q].global_beat;
+  assign age_after[2] = fir_after - update_s5.global_beat;
+
+  always_ff @(posedge clk) begin
+    logic [2:0] due;
+    logic [2:0] at_edge;
+    for (int source = 0; source < 3; source++) begin
+      due[source]  = age_after[source] >= GLOBAL_W'(D_L);
+      at_edge[source] = age_after[source] == GLOBAL_W'(D_L - 1);
+    end
+    head_due_q  <= take_stored ? due[1] : (bypass ? due[2] : due[0]);
+    head_edge_q <= take_stored ? at_edge[1] : (bypass ? at_edge[2] : at_edge[0]);
   end
 
   always_ff @(posedge clk) begin

@@ -301,4 +301,16 @@ module brd_eq_core_checker
   assert property (@(posedge clk) disable iff (!rst_n) lms_apply |-> lms_leaves_agree)
   else $error("LMS range check differs from the full difference");
 
+  // The LMS applies its head from two age flags set a cycle ahead, which must
+  // match the age of the head as it stands
+  logic [GLOBAL_W-1:0] lms_head_age;
+
+  assign lms_head_age = lms_fir_next - lms_head_global;
+
+  assert property (@(posedge clk) disable iff (!rst_n) lms_head_valid && !lms_load |->
+      lms_apply == (lms_head_age >= GLOBAL_W'(D_L) ||
+                    (interp_fir_valid && !interp_fir_beat.end_token &&
+                     lms_head_age == GLOBAL_W'(D_L - 1))))
+  else $error("LMS applies its head at the wrong age");
+
 endmodule
