@@ -506,20 +506,20 @@ The layout constraints (``syn/pnr/brd_eq_top.sdc``) read this file and time ever
 Results at the shipped size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The columns are named by commit. 15fe178 is the RTL before the timing repairs of the next section, 7efded6 the RTL with them and with later changes of other units, 9c85663 the RTL after the FIR's coefficient register was simplified (da57441), and 2bc20cd the RTL after the sector output took its coefficient set from the FIR beat (4b2c9a5).
+The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The columns are named by commit. 15fe178 is the RTL before the timing repairs of the next section, 7efded6 the RTL with them and with later changes of other units, 9c85663 the RTL after the FIR's coefficient register was simplified (da57441), 2bc20cd the RTL after the sector output took its coefficient set from the FIR beat (4b2c9a5), and b62bba3 the RTL after the timing repairs of that commit.
 
-========================================  ===========  ===========  ===========  ===========  =================
-figure                                    15fe178      7efded6      9c85663      2bc20cd      make target
-========================================  ===========  ===========  ===========  ===========  =================
-worst setup slack, before repair          -149.9 ps    -30.3 ps     +23.8 ps     -31.5 ps     ``make eq-synth``
-total negative slack, before repair       -9,785.2 ps  -43.5 ps     0            -181.0 ps    ``make eq-synth``
-worst setup slack, estimate after layout  +44 ps       +71 ps       +103 ps      +79 ps       ``make eq-synth``
-cells                                     198,042      209,125      209,101      208,412      ``make eq-synth``
-registers                                 41,617       45,112       45,112       44,758       ``make eq-synth``
-area                                      29,539 um2   31,308 um2   31,308 um2   31,136 um2   ``make eq-synth``
-CPU time                                  75 s         88 s         80 s         76 s         ``make eq-synth``
-peak memory                               1.1 GB       1.2 GB       1.2 GB       1.2 GB       ``make eq-synth``
-========================================  ===========  ===========  ===========  ===========  =================
+========================================  ===========  ===========  ===========  ===========  ===========  =================
+figure                                    15fe178      7efded6      9c85663      2bc20cd      b62bba3      make target
+========================================  ===========  ===========  ===========  ===========  ===========  =================
+worst setup slack, before repair          -149.9 ps    -30.3 ps     +23.8 ps     -31.5 ps     +79.1 ps     ``make eq-synth``
+total negative slack, before repair       -9,785.2 ps  -43.5 ps     0            -181.0 ps    0            ``make eq-synth``
+worst setup slack, estimate after layout  +44 ps       +71 ps       +103 ps      +79 ps       +43 ps       ``make eq-synth``
+cells                                     198,042      209,125      209,101      208,412      218,559      ``make eq-synth``
+registers                                 41,617       45,112       45,112       44,758       45,748       ``make eq-synth``
+area                                      29,539 um2   31,308 um2   31,308 um2   31,136 um2   32,357 um2   ``make eq-synth``
+CPU time                                  75 s         88 s         80 s         76 s         79 s         ``make eq-synth``
+peak memory                               1.1 GB       1.2 GB       1.2 GB       1.2 GB       1.2 GB       ``make eq-synth``
+========================================  ===========  ===========  ===========  ===========  ===========  =================
 
 The second column has 3,495 more registers, most of them in stage 3b of the timing detector and its split products. The FIR has fewer than before, because the register of its window (170 bits) and its products take the place of its products and the first level of its tree. The coefficient change left the registers as they were and took out 24 cells. The change of the sector output took out 354 registers, because the read-back set no longer travels through the timing detector and the LMS to the output unit.
 
@@ -577,6 +577,8 @@ Each FIR path leaves a coefficient bit that drives 25 loads and runs through the
 
 Commit 2bc20cd changes only the read-back path of the sector output and leaves stage 2 of the FIR as it was, but synthesis of it misses 480 MHz before repair by 31.5 ps (-181.0 ps in all), on the same kind of path. The five worst endpoints are ``product_s2`` bits 678, 1478, 278, 1278 and 1078, at -31.5 to -22.8 ps, all from ``u_core.u_fir.coef_q[31]``. Synthesis estimates +79 ps after a layout's repair. So stage 2 of the FIR sits within about 30 ps of the clock, and the sizing of an unrelated change moves it across. The miss before repair stands on that commit, and the path needs a change of the RTL to keep a margin.
 
+Commit b62bba3 gives the FIR radix-4 coefficient digits, registered in stage 1, and repairs paths of the timing loop, the timing detector, the LMS and the registers. It meets 480 MHz before repair with 79.1 ps to spare and no negative slack. The worst endpoints are still ``product_s2`` bits of the FIR (118, 1518 and 518 at +79.1 to +81.7 ps), now from the digit register ``digit_s1[79]``. Synthesis estimates +43 ps after a layout's repair, on the path from ``forced_s4`` to ``bits_s5`` of the timing detector.
+
 Layout at the smallest tested configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -584,31 +586,31 @@ At the shipped size the equalizer has about 209,000 cells, and even the smallest
 
 The block has no macros, so the core is sized for 50% utilization and the cells are placed at a density of 0.62. Both corners are used at every stage, and hold repair aims 20 ps past zero, as in the detector's layout.
 
-Synthesis of that configuration (``make eq-synth-pnr``) on commit 9c85663 gave 162,176 cells, 35,806 registers and 24,436 um2, with +37.1 ps before repair (``low_product_s4`` of the timing detector, from ``item_s3b``) and an estimate of +47 ps after a layout's repair. On commit 2bc20cd it gave 162,168 cells, 35,629 registers and 24,369 um2, with -4.7 ps before repair (-9.5 ps in all, on two LMS accumulator bits, ``acc_q[46]`` and ``acc_q[94]`` from ``acc_q[24]``) and an estimate of +37 ps. The layouts of both netlists are clean:
+Synthesis of that configuration (``make eq-synth-pnr``) on commit 9c85663 gave 162,176 cells, 35,806 registers and 24,436 um2, with +37.1 ps before repair (``low_product_s4`` of the timing detector, from ``item_s3b``) and an estimate of +47 ps after a layout's repair. On commit 2bc20cd it gave 162,168 cells, 35,629 registers and 24,369 um2, with -4.7 ps before repair (-9.5 ps in all, on two LMS accumulator bits, ``acc_q[46]`` and ``acc_q[94]`` from ``acc_q[24]``) and an estimate of +37 ps. On commit b62bba3 it gave 170,790 cells, 36,491 registers and 25,376 um2, with -39.8 ps before repair (-70.9 ps in all, on ``read_bounds`` of the NCO from ``loop_read``) and an estimate of +17 ps. The layouts of the three netlists are clean:
 
-==========================================  ==========================================  ==========================================  ================
-figure                                      9c85663                                     2bc20cd                                     make target
-==========================================  ==========================================  ==========================================  ================
-signal nets, open                           188,792, none open                          189,668, none open                          ``make eq-pnr``
-router DRC violations, final check          0 and 0                                     0 and 0                                     ``make eq-pnr``
-antenna violations, nets and pins           0 and 0                                     0 and 0                                     ``make eq-pnr``
-ports without a min or max delay            0 of 223                                    0 of 223                                    ``make eq-pnr``
-worst setup slack, WC                       +336.9 ps (``u_regs.apb_pslverr``)          +348.4 ps (``u_nco.loop_freq``)             ``make eq-pnr``
-worst hold slack, WC                        +59.3 ps                                    +60.4 ps                                    ``make eq-pnr``
-worst recovery and removal slack, WC        +1,253.6 ps and +134.3 ps                   +1,161.9 ps and +204.0 ps                   ``make eq-pnr``
-worst setup slack, BC                       +739.7 ps                                   +776.7 ps                                   ``make eq-pnr``
-worst hold slack, BC                        +23.2 ps (``u_interp.interp_fir_beat``)     +20.0 ps (``apb_prdata[16]``)               ``make eq-pnr``
-worst recovery and removal slack, BC        +1,175.3 ps and +65.5 ps                    +1,177.0 ps and +136.3 ps                   ``make eq-pnr``
-port clock latency read back                420 ps at both corners, in both searches    420 ps at both corners, in both searches    ``make eq-pnr``
-clock tree at WC, extracted                 339.7 to 376.1 ps, skew 36.4 ps             361.9 to 390.2 ps, skew 28.3 ps             ``make eq-pnr``
-clock tree at BC, extracted                 184.0 to 216.8 ps, skew 32.8 ps             197.2 to 221.3 ps, skew 24.1 ps             ``make eq-pnr``
-cell area and utilization                   25,586 um2, 52%                             25,555 um2, 52%                             ``make eq-pnr``
-hold buffers inserted                       1,075                                       1,065                                       ``make eq-pnr``
-run time of the layout stages               2,194 s                                     1,859 s                                     ``make eq-pnr``
-peak memory of a layout stage               2.4 GB (detailed routing)                   2.4 GB (detailed routing)                   ``make eq-pnr``
-==========================================  ==========================================  ==========================================  ================
+======================================  ========================================  ========================================  ========================================  ================
+figure                                  9c85663                                   2bc20cd                                   b62bba3                                   make target
+======================================  ========================================  ========================================  ========================================  ================
+signal nets, open                       188,792, none open                        189,668, none open                        195,902, none open                        ``make eq-pnr``
+router DRC violations, final check      0 and 0                                   0 and 0                                   0 and 0                                   ``make eq-pnr``
+antenna violations, nets and pins       0 and 0                                   0 and 0                                   0 and 0                                   ``make eq-pnr``
+ports without a min or max delay        0 of 223                                  0 of 223                                  0 of 223                                  ``make eq-pnr``
+worst setup slack, WC                   +336.9 ps (``u_regs.apb_pslverr``)        +348.4 ps (``u_nco.loop_freq``)           +416.0 ps (``u_nco.loop_period``)         ``make eq-pnr``
+worst hold slack, WC                    +59.3 ps                                  +60.4 ps                                  +60.1 ps                                  ``make eq-pnr``
+worst recovery and removal slack, WC    +1,253.6 ps and +134.3 ps                 +1,161.9 ps and +204.0 ps                 +1,260.3 ps and +100.8 ps                 ``make eq-pnr``
+worst setup slack, BC                   +739.7 ps                                 +776.7 ps                                 +862.1 ps                                 ``make eq-pnr``
+worst hold slack, BC                    +23.2 ps (``u_interp.interp_fir_beat``)   +20.0 ps (``apb_prdata[16]``)             +24.5 ps (``first_difference_s4``)        ``make eq-pnr``
+worst recovery and removal slack, BC    +1,175.3 ps and +65.5 ps                  +1,177.0 ps and +136.3 ps                 +1,166.3 ps and +40.2 ps                  ``make eq-pnr``
+port clock latency read back            420 ps, both corners and searches         420 ps, both corners and searches         420 ps, both corners and searches         ``make eq-pnr``
+clock tree at WC, extracted             339.7 to 376.1 ps, skew 36.4 ps           361.9 to 390.2 ps, skew 28.3 ps           357.9 to 390.7 ps, skew 32.8 ps           ``make eq-pnr``
+clock tree at BC, extracted             184.0 to 216.8 ps, skew 32.8 ps           197.2 to 221.3 ps, skew 24.1 ps           194.2 to 220.6 ps, skew 26.4 ps           ``make eq-pnr``
+cell area and utilization               25,586 um2, 52%                           25,555 um2, 52%                           26,413 um2, 52%                           ``make eq-pnr``
+hold buffers inserted                   1,075                                     1,065                                     1,097                                     ``make eq-pnr``
+run time of the layout stages           2,194 s                                   1,859 s                                   883 s                                     ``make eq-pnr``
+peak memory of a layout stage           2.4 GB (detailed routing)                 2.4 GB (detailed routing)                 2.5 GB (detailed routing)                 ``make eq-pnr``
+======================================  ========================================  ========================================  ========================================  ================
 
-The slacks are those of the final report, on extracted wires. On commit 9c85663 the hold buffers were inserted at four points: 9 in the floorplan's repair, 969 after clock tree synthesis, 63 on the global routes and 34 in the repair after detailed routing (10, 957, 85 and 13 on commit 2bc20cd). The layout step of ``make eq-pnr`` took 2,447 s and 2,170 s of wall time with three threads, on a shared 8-core machine whose load average was mostly between 33 and 56, so the run times say little about the block. The tree's insertion delay at WC came out 30 to 80 ps below the port latency of 420 ps, so the ports lose that much of their budget, as in the detector's layout. The tightest hold of commit 2bc20cd is an output port at BC, which the repair brings to its margin of 20 ps.
+The slacks are those of the final report, on extracted wires. On commit 9c85663 the hold buffers were inserted at four points: 9 in the floorplan's repair, 969 after clock tree synthesis, 63 on the global routes and 34 in the repair after detailed routing (10, 957, 85 and 13 on commit 2bc20cd, and 9, 966, 81 and 41 on commit b62bba3). The layout step of ``make eq-pnr`` took 2,447 s, 2,170 s and 1,023 s of wall time with three threads, on a shared 8-core machine whose load average was mostly between 33 and 56, so the run times say little about the block. The tree's insertion delay at WC came out 30 to 80 ps below the port latency of 420 ps, so the ports lose that much of their budget, as in the detector's layout. The tightest hold of commit 2bc20cd is an output port at BC, which the repair brings to its margin of 20 ps.
 
 The layout of commit 7efded6, before the coefficient change, was clean as well, with setup +359.6 ps at WC, hold +25.0 ps at BC, 25,589 um2 at 52%, 1,070 hold buffers and 933 s of layout stages in at most 2.5 GB. An attempt before that, on an earlier state of the RTL with only the first FIR change and with changes of other units in progress, was also clean (+121.8 ps of setup at WC, +25.4 ps of hold at BC, 1,150 hold buffers). Its netlist predates the reset values that the testbench now expects, so its ``random`` run gave a sync miss for every read and failed, while its run from unknown values passed.
 
@@ -622,21 +624,21 @@ The equalizer's netlists are checked in the two jobs of the decoder's, against t
 * ``random`` (seed 21) of the equalizer's top-level testbench at the layout's configuration, with every output beat, tlast and tuser compared bit for bit with the C model.
 * ``dv/eq/gls/brd_eq_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LMS and reads ID in the first cycles out of reset, and streams one read of 20 beats of random samples with the output always ready. The read ends before its sync window, so it gives one sector of one beat and a SYNC_MISS_COUNT of 1, which the bench reads back with LMS. In every cycle after the synchronizer releases it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready`` and ``apb_pslverr`` are known, and in reset that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. ``m_axis_tlast`` and ``m_axis_tuser`` come from the head of the output queue, which has no reset, so they are checked with ``m_axis_tvalid`` high, like the samples. The samples of ``m_axis_tdata`` must be unknown in the first cycle out of reset, or the run did not start from unknown values.
 
-The runs below were made on commits 9c85663 and 2bc20cd, each in a clean checkout of its commit, on a shared 8-core machine with at most three threads each. Every run passed on both commits. The memory is the checker's peak.
+The runs below were made on commits 9c85663, 2bc20cd and b62bba3, each in a clean checkout of its commit, on a shared 8-core machine with at most three threads each. Every run passed on all three commits. The memory is the checker's peak.
 
-=======================================  ==============================  ============================  ===============  ===============  ========================
-run                                      netlist                         result                        9c85663          2bc20cd          make target
-=======================================  ==============================  ============================  ===============  ===============  ========================
-synthesis of the shipped build           shipped                         209,101 and 208,412 cells     80 s of CPU      76 s of CPU      ``make eq-equiv``
-equivalence against the RTL reading      shipped, synthesized            equivalent                    449 s, 5.4 GB    258 s, 5.1 GB    ``make eq-equiv``
-equivalence against the word-level view  shipped, synthesized            equivalent                    1,060 s, 5.8 GB  315 s, 6.0 GB    ``make eq-equiv``
-equivalence against the RTL reading      smallest configuration, routed  equivalent                    611 s, 4.2 GB    175 s, 4.2 GB    ``make eq-equiv-routed``
-equivalence against the word-level view  smallest configuration, routed  equivalent                    1,268 s, 5.0 GB  319 s, 4.8 GB    ``make eq-equiv-routed``
-top-level test ``random``, seed 21       smallest configuration, routed  passed, 12 reads bit-exact    27 s             11 s             ``make eq-gls``
-control outputs from unknown values      smallest configuration, routed  passed, 75 cycles known       14 s             7 s              ``make eq-gls``
-=======================================  ==============================  ============================  ===============  ===============  ========================
+=======================================  ==============================  ==========================  ===============  ===============  ===============  ========================
+run                                      netlist                         result                      9c85663          2bc20cd          b62bba3          make target
+=======================================  ==============================  ==========================  ===============  ===============  ===============  ========================
+synthesis of the shipped build           shipped                         cells, CPU time             209,101, 80 s    208,412, 76 s    218,559, 79 s    ``make eq-equiv``
+equivalence against the RTL reading      shipped, synthesized            equivalent                  449 s, 5.4 GB    258 s, 5.1 GB    194 s, 5.1 GB    ``make eq-equiv``
+equivalence against the word-level view  shipped, synthesized            equivalent                  1,060 s, 5.8 GB  315 s, 6.0 GB    485 s, 6.1 GB    ``make eq-equiv``
+equivalence against the RTL reading      smallest configuration, routed  equivalent                  611 s, 4.2 GB    175 s, 4.2 GB    158 s, 4.4 GB    ``make eq-equiv-routed``
+equivalence against the word-level view  smallest configuration, routed  equivalent                  1,268 s, 5.0 GB  319 s, 4.8 GB    301 s, 5.2 GB    ``make eq-equiv-routed``
+top-level test ``random``, seed 21       smallest configuration, routed  passed, 12 reads bit-exact  27 s             11 s             31 s             ``make eq-gls``
+control outputs from unknown values      smallest configuration, routed  passed, 75 cycles known     14 s             7 s              16 s             ``make eq-gls``
+=======================================  ==============================  ==========================  ===============  ===============  ===============  ========================
 
-The ``random`` run gave 353 output beats for 3,423 input beats, in 4,484 cycles on commit 9c85663 and in 4,481 on commit 2bc20cd, whose sector output no longer waits for the read-back set. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The same runs on commit 7efded6 and its layout gave the same verdicts and counts, with the checker's jobs taking 89 to 432 s each. The jobs on commit 9c85663 took up to three times as long, on a machine whose load average was mostly between 33 and 56 through them, and those on commit 2bc20cd ran at a load near 20. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
+The ``random`` run gave 353 output beats for 3,423 input beats, in 4,484 cycles on commit 9c85663 and in 4,481 on commits 2bc20cd and b62bba3, whose sector output no longer waits for the read-back set. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The same runs on commit 7efded6 and its layout gave the same verdicts and counts, with the checker's jobs taking 89 to 432 s each. The jobs on commit 9c85663 took up to three times as long, on a machine whose load average was mostly between 33 and 56 through them, and those on commits 2bc20cd and b62bba3 ran at a load between 15 and 35. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
 
 What was run on the equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -645,4 +647,4 @@ Fifteen synthesis runs of the shipped build were made. Two stopped on the output
 
 The repairs were tested on a copy of commit 15fe178 with them and without them, so that changes of other units in progress could not mix in. With them, every line of the unit list for brd_eq_core passed (nine lines at five configurations). The six brd_eq_nco lines printed their own pass line and no error, but make counts them as failed because that bench did not yet print ``TEST PASSED``. Of the random lines of the top-level list, those at the shipped configuration (seed 1) and at seeds 51 and 61 passed. Seeds 21, 31 and 41 failed on an error of the output checkers in reset or on a protocol error, and they failed in the same cycle with the same counts on commit 15fe178 without the repairs, so those failures are not ours. On commit 7efded6 the random lines at seeds 1 and 21 passed. The core bench at seed 1 failed there on the reset coefficients, because the bench already expected the reset set that the LMS took only in the next commit. An earlier version of the NCO change computed the clamp with a conditional expression whose unsized zero made the shift unsigned, and the top-level test caught it with output mismatches in the first sector.
 
-For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and on commit 2bc20cd, after the change of the sector output, the same four ran once each again. Each layout check passed at its first run, so no setting or constraint was changed. The miss of synthesis on commit 2bc20cd lies in the RTL and was not worked on here. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
+For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and the same four ran once each again on commit 2bc20cd, after the change of the sector output, and on commit b62bba3, after its timing repairs. Each layout check passed at its first run, so no setting or constraint was changed. The miss of synthesis on commit 2bc20cd lies in the RTL, which commit b62bba3 changed. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
