@@ -24,10 +24,10 @@ FORMAL_PROOFS ?= \
   sched_bound:1200 \
   sched_shift:120 \
   ingest_order:300 \
-  term_order:600 \
+  term_order:900 \
   term_bounds:300 \
   out_order:300 \
-  sched_contract:300 \
+  sched_contract:600 \
   det_acs_bound:1200
 
 # Expanded late, so that proofs added below by an include count too
