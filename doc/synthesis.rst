@@ -506,20 +506,20 @@ The layout constraints (``syn/pnr/brd_eq_top.sdc``) read this file and time ever
 Results at the shipped size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The columns are named by commit. 15fe178 is the RTL before the timing repairs of the next section, 7efded6 the RTL with them and with later changes of other units, 9c85663 the RTL after the FIR's coefficient register was simplified (da57441), 2bc20cd the RTL after the sector output took its coefficient set from the FIR beat (4b2c9a5), and b62bba3 the RTL after the timing repairs of that commit.
+The slack is the worst setup slack at the slow corner before any repair. Synthesis also estimates the slack after a layout's repair, which is given below it. The columns are named by commit. 15fe178 is the RTL before the timing repairs of the next section, 7efded6 the RTL with them and with later changes of other units, 9c85663 the RTL after the FIR's coefficient register was simplified (da57441), 2bc20cd the RTL after the sector output took its coefficient set from the FIR beat (4b2c9a5), b62bba3 the RTL after the timing repairs of that commit, and 81cb801 the RTL after one more repair in the LMS.
 
-========================================  ===========  ===========  ===========  ===========  ===========  =================
-figure                                    15fe178      7efded6      9c85663      2bc20cd      b62bba3      make target
-========================================  ===========  ===========  ===========  ===========  ===========  =================
-worst setup slack, before repair          -149.9 ps    -30.3 ps     +23.8 ps     -31.5 ps     +79.1 ps     ``make eq-synth``
-total negative slack, before repair       -9,785.2 ps  -43.5 ps     0            -181.0 ps    0            ``make eq-synth``
-worst setup slack, estimate after layout  +44 ps       +71 ps       +103 ps      +79 ps       +43 ps       ``make eq-synth``
-cells                                     198,042      209,125      209,101      208,412      218,559      ``make eq-synth``
-registers                                 41,617       45,112       45,112       44,758       45,748       ``make eq-synth``
-area                                      29,539 um2   31,308 um2   31,308 um2   31,136 um2   32,357 um2   ``make eq-synth``
-CPU time                                  75 s         88 s         80 s         76 s         79 s         ``make eq-synth``
-peak memory                               1.1 GB       1.2 GB       1.2 GB       1.2 GB       1.2 GB       ``make eq-synth``
-========================================  ===========  ===========  ===========  ===========  ===========  =================
+========================================  ===========  ===========  ===========  ===========  ===========  ===========  =================
+figure                                    15fe178      7efded6      9c85663      2bc20cd      b62bba3      81cb801      make target
+========================================  ===========  ===========  ===========  ===========  ===========  ===========  =================
+worst setup slack, before repair          -149.9 ps    -30.3 ps     +23.8 ps     -31.5 ps     +79.1 ps     +91.5 ps     ``make eq-synth``
+total negative slack, before repair       -9,785.2 ps  -43.5 ps     0            -181.0 ps    0            0            ``make eq-synth``
+worst setup slack, estimate after layout  +44 ps       +71 ps       +103 ps      +79 ps       +43 ps       +18 ps       ``make eq-synth``
+cells                                     198,042      209,125      209,101      208,412      218,559      219,110      ``make eq-synth``
+registers                                 41,617       45,112       45,112       44,758       45,748       45,750       ``make eq-synth``
+area                                      29,539 um2   31,308 um2   31,308 um2   31,136 um2   32,357 um2   32,408 um2   ``make eq-synth``
+CPU time                                  75 s         88 s         80 s         76 s         79 s         64 s         ``make eq-synth``
+peak memory                               1.1 GB       1.2 GB       1.2 GB       1.2 GB       1.2 GB       1.2 GB       ``make eq-synth``
+========================================  ===========  ===========  ===========  ===========  ===========  ===========  =================
 
 The second column has 3,495 more registers, most of them in stage 3b of the timing detector and its split products. The FIR has fewer than before, because the register of its window (170 bits) and its products take the place of its products and the first level of its tree. The coefficient change left the registers as they were and took out 24 cells. The change of the sector output took out 354 registers, because the read-back set no longer travels through the timing detector and the LMS to the output unit.
 
@@ -577,7 +577,7 @@ Each FIR path leaves a coefficient bit that drives 25 loads and runs through the
 
 Commit 2bc20cd changes only the read-back path of the sector output and leaves stage 2 of the FIR as it was, but synthesis of it misses 480 MHz before repair by 31.5 ps (-181.0 ps in all), on the same kind of path. The five worst endpoints are ``product_s2`` bits 678, 1478, 278, 1278 and 1078, at -31.5 to -22.8 ps, all from ``u_core.u_fir.coef_q[31]``. Synthesis estimates +79 ps after a layout's repair. So stage 2 of the FIR sits within about 30 ps of the clock, and the sizing of an unrelated change moves it across. The miss before repair stands on that commit, and the path needs a change of the RTL to keep a margin.
 
-Commit b62bba3 gives the FIR radix-4 coefficient digits, registered in stage 1, and repairs paths of the timing loop, the timing detector, the LMS and the registers. It meets 480 MHz before repair with 79.1 ps to spare and no negative slack. The worst endpoints are still ``product_s2`` bits of the FIR (118, 1518 and 518 at +79.1 to +81.7 ps), now from the digit register ``digit_s1[79]``. Synthesis estimates +43 ps after a layout's repair, on the path from ``forced_s4`` to ``bits_s5`` of the timing detector.
+Commit b62bba3 gives the FIR radix-4 coefficient digits, registered in stage 1, and repairs paths of the timing loop, the timing detector, the LMS and the registers. It meets 480 MHz before repair with 79.1 ps to spare and no negative slack. The worst endpoints are still ``product_s2`` bits of the FIR (118, 1518 and 518 at +79.1 to +81.7 ps), now from the digit register ``digit_s1[79]``. Synthesis estimates +43 ps after a layout's repair, on the path from ``forced_s4`` to ``bits_s5`` of the timing detector. Commit 81cb801 sets the LMS head checks a cycle ahead and meets 480 MHz before repair with 91.5 ps to spare, again at ``product_s2`` of the FIR, but synthesis estimates only +18 ps after a layout's repair, from ``forced_s4`` to ``carried_q`` of the timing detector. Its synthesized netlist was proved equivalent in both jobs of ``make eq-equiv`` (153 s and 251 s, at most 6.1 GB), but that commit has not been laid out, so its layout, routed equivalence and netlist runs are still to be made.
 
 Layout at the smallest tested configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -647,4 +647,4 @@ Fifteen synthesis runs of the shipped build were made. Two stopped on the output
 
 The repairs were tested on a copy of commit 15fe178 with them and without them, so that changes of other units in progress could not mix in. With them, every line of the unit list for brd_eq_core passed (nine lines at five configurations). The six brd_eq_nco lines printed their own pass line and no error, but make counts them as failed because that bench did not yet print ``TEST PASSED``. Of the random lines of the top-level list, those at the shipped configuration (seed 1) and at seeds 51 and 61 passed. Seeds 21, 31 and 41 failed on an error of the output checkers in reset or on a protocol error, and they failed in the same cycle with the same counts on commit 15fe178 without the repairs, so those failures are not ours. On commit 7efded6 the random lines at seeds 1 and 21 passed. The core bench at seed 1 failed there on the reset coefficients, because the bench already expected the reset set that the LMS took only in the next commit. An earlier version of the NCO change computed the clamp with a conditional expression whose unsized zero made the shift unsigned, and the top-level test caught it with output mismatches in the first sector.
 
-For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and the same four ran once each again on commit 2bc20cd, after the change of the sector output, and on commit b62bba3, after its timing repairs. Each layout check passed at its first run, so no setting or constraint was changed. The miss of synthesis on commit 2bc20cd lies in the RTL, which commit b62bba3 changed. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
+For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and the same four ran once each again on commit 2bc20cd, after the change of the sector output, and on commit b62bba3, after its timing repairs. On commit 81cb801 only ``make eq-equiv`` ran, which passed. Each layout check passed at its first run, so no setting or constraint was changed. The miss of synthesis on commit 2bc20cd lies in the RTL, which commit b62bba3 changed. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
