@@ -33,7 +33,7 @@ The written bits are 1,024 bits of the preamble 1100 repeated (ending in 00), th
 
   g(t) = 1 + (2 / pi) atan(2 (t - i - s(i)) / PW50)
 
-so its derivative is a Lorentzian pulse of width PW50 at half height. We use this arctangent step because the detector's target 1 + 2D + D^2 acts on NRZ levels. A Lorentzian pulse per transition would leave no DC, and no FIR could equalize it to that target. The read-back r(t) is the sum of all steps, taken over the 64 transitions on each side of t. At PW50 = 2 the sample of one bit at its centre is 0.295 with 0.165 on each side, close to the target shape.
+so its derivative is a Lorentzian pulse of width PW50 at half height. We use this arctangent step because the detector's target 1 + 2D + D^2 acts on NRZ levels. A Lorentzian pulse per transition would leave no DC, and no FIR could equalize it to that target. The read-back r(t) is the sum of all steps, taken over the 64 transitions on each side of t. The model takes each ADC sample from a table of the step, which is within about 2e-9 LSB of the exact sum, and forms the exact sum instead within 1e-4 LSB of a rounding step, so every quantized sample is that of the exact sum. At PW50 = 2 the sample of one bit at its centre is 0.295 with 0.165 on each side, close to the target shape.
 
 Jitter moves each transition by its own Gaussian amount s(i) in bit periods, drawn for every bit. White Gaussian noise is added to every ADC sample. The ADC samples at t(k) = gate + phase + k / T bit periods, where T is the period ratio (ADC samples a bit), the gate is a random bit of the first 256 of the preamble and the phase is uniform in one bit. Each sample is G r(t) plus noise, rounded (halves up) and limited to ADC_W bits, with the ADC gain G = 0.625 x 2^(ADC_W - 1). So a long run reads 0.625 of full scale, and with a unity main tap (y = 2^(OUT_W - ADC_W) r) the output of a long run sits at the detector's peak of 0.625 of full scale of OUT_W (80 LSB at the default). The read gate closes at the end of the tail, and the read keeps its whole beats.
 
