@@ -1,24 +1,25 @@
 # Layout constraints of brd_eq_top: those of synthesis, with every port
-# timed against a virtual clock and the reset input timed as well
+# timed against our own clock tree and the reset input timed as well
 
 source [file join [file dirname $::env(SDC_FILE)] .. brd_eq_top.sdc]
 
 # Port clock
-# The neighbours launch and capture from a tree like ours, so the ports are
-# timed against a virtual clock whose source latency is fixed at the
-# insertion delay of our tree at WC.
-set port_clock_latency 420
-create_clock -name clk_ports -period $clock_period
-set_clock_latency -source $port_clock_latency [get_clocks clk_ports]
+# The neighbouring blocks launch and capture from a tree like ours, so every
+# port delay counts from the clock's arrival at the last flop of our reset
+# synchronizer, which follows our tree at each corner.
+set port_reference_pins [get_pins -quiet {u_rst_sync.rst_n_sync_q*/CLK}]
+if {[llength $port_reference_pins] != 1} {
+  error "expected one clock pin of the reset synchronizer's last flop, found [llength $port_reference_pins]"
+}
 
 unset_input_delay -clock clk $data_inputs
 unset_output_delay -clock clk [all_outputs]
 
 set port_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_ports -max $io_max_delay $port_inputs
-set_input_delay -clock clk_ports -min $input_min_delay $port_inputs
-set_output_delay -clock clk_ports -max $io_max_delay [all_outputs]
-set_output_delay -clock clk_ports -min $output_min_delay [all_outputs]
+set_input_delay -clock clk -reference_pin $port_reference_pins -max $io_max_delay $port_inputs
+set_input_delay -clock clk -reference_pin $port_reference_pins -min $input_min_delay $port_inputs
+set_output_delay -clock clk -reference_pin $port_reference_pins -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -reference_pin $port_reference_pins -min $output_min_delay [all_outputs]
 
 # Reset input
 # It reaches only the two flops of the reset synchronizer, and the tree

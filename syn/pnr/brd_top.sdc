@@ -1,29 +1,25 @@
 # Layout constraints of brd_top, those of synthesis with every port timed
-# against a virtual clock, plus the reset input
+# against our own clock tree, plus the reset input
 
 source [file join [file dirname $::env(SDC_FILE)] .. brd_top.sdc]
 
 # Port clock
-# The neighbouring blocks launch and capture from a tree like ours, so the
-# port delays are taken against a virtual clock whose source latency is fixed
-# at the insertion delay that our tree gives most registers at WC. Against clk
-# at the port, hold repair padded every input with the whole insertion delay
-# (about 527 ps), and the padding on the APB decode cost setup. The latency is
-# fixed rather than following the tree, because a following clock is
-# bracketed by the earliest and latest register and put the output hold
-# checks a nanosecond late.
-set port_clock_latency 540
-create_clock -name clk_ports -period $clock_period
-set_clock_latency -source $port_clock_latency [get_clocks clk_ports]
+# The neighbouring blocks launch and capture from a tree like ours, so every
+# port delay counts from the clock's arrival at the last flop of our reset
+# synchronizer, which follows our tree at each corner.
+set port_reference_pins [get_pins -quiet {u_rst_sync.rst_n_sync_q*/CLK}]
+if {[llength $port_reference_pins] != 1} {
+  error "expected one clock pin of the reset synchronizer's last flop, found [llength $port_reference_pins]"
+}
 
 unset_input_delay -clock clk $data_inputs
 unset_output_delay -clock clk [all_outputs]
 
 set port_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_ports -max $io_max_delay $port_inputs
-set_input_delay -clock clk_ports -min $input_min_delay $port_inputs
-set_output_delay -clock clk_ports -max $io_max_delay [all_outputs]
-set_output_delay -clock clk_ports -min $output_min_delay [all_outputs]
+set_input_delay -clock clk -reference_pin $port_reference_pins -max $io_max_delay $port_inputs
+set_input_delay -clock clk -reference_pin $port_reference_pins -min $input_min_delay $port_inputs
+set_output_delay -clock clk -reference_pin $port_reference_pins -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -reference_pin $port_reference_pins -min $output_min_delay [all_outputs]
 
 # Reset input
 # Synthesis leaves rst_n untimed. Here it is timed like the other inputs into

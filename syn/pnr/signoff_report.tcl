@@ -57,12 +57,33 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Latency of the port clock as the timer used it
-# The capture edge of an output and the launch edge of an input show it as
-# the network delay of the ideal virtual clock, at each corner and search.
+# Port clock as the timer used it
+# Every port delay counts from the clock's arrival at a reference pin. The
+# launch of an input and the capture of an output show that pin as the last
+# one before the external delay, and its time less the clock edge is the
+# latency of the neighbours' clock, which must lie between the early and late
+# arrival of the rising edge at that pin at the same corner.
+proc port_clock_arrival {report} {
+  set edge none
+  set found [list none none]
+  foreach line [split $report "\n"] {
+    if {[regexp {^\s*[-0-9.]+\s+([-0-9.]+)\s+clock \S+ \((rise|fall) edge\)} $line -> time]} {
+      set edge $time
+    } elseif {[regexp {^\s*[-0-9.]+\s+([-0-9.]+)\s+[\^v]\s+(\S+)\s+\(} $line -> time pin]} {
+      if {$edge ne "none"} {
+        set found [list $pin [format %.2f [expr {$time - $edge}]]]
+      }
+    } elseif {[regexp {(input|output) external delay} $line]} {
+      return $found
+    }
+  }
+  return [list none none]
+}
+
+set reference_pin none
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    foreach side {output input} {
+    foreach side {input output} {
       if {$side eq "output"} {
         set port [lindex [all_outputs] 0]
         set command [list report_checks -to $port -path_delay $delay -corner $corner -format full_clock_expanded]
@@ -71,15 +92,25 @@ foreach corner $::env(CORNERS) {
         set command [list report_checks -from $port -path_delay $delay -corner $corner -format full_clock_expanded]
       }
       sta::with_output_to_variable report {eval $command}
-      set latency none
-      foreach line [split $report "\n"] {
-        if {[regexp {^\s*[-0-9.]+\s+[-0-9.]+\s+clock network delay \(ideal\)} $line]} {
-          set latency [lindex $line 0]
-        }
+      lassign [port_clock_arrival $report] pin latency
+      if {$reference_pin eq "none"} {
+        set reference_pin $pin
       }
-      puts "signoff port_latency $corner $delay $side $latency"
+      puts "signoff port_latency $corner $delay $side $latency $pin"
     }
   }
+}
+foreach corner $::env(CORNERS) {
+  set early none
+  set late none
+  if {$reference_pin ne "none"} {
+    sta::with_output_to_variable report {report_arrival -scene $corner -digits 2 [get_pins $reference_pin]}
+    foreach line [split $report "\n"] {
+      regexp {^\(\S+ \^\) r ([-0-9.]+):([-0-9.]+)} $line -> early late
+    }
+  }
+  puts "signoff port_reference $corner min $early $reference_pin"
+  puts "signoff port_reference $corner max $late $reference_pin"
 }
 
 # Insertion delay and skew of the tree at each corner
