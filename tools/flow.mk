@@ -244,10 +244,11 @@ LAYOUT_SUMMARY_SCRIPT := tools/layout_summary.awk
 
 layout_logs = $(1)/flow.log $(addprefix $(1)/logs/asap7/$(TOP)/base/,5_2_route.log 6_report.log)
 
-# $(3) the layout SDC, whose port clock latency every search must have used
+# $(3) the layout SDC, whose reference pin of the port delays every search
+# must have counted from
 define layout_summary
 $(call need_files,$(call layout_logs,$(1)) $(3))
-awk -v corners='$(2)' -v port_latency="$$(sed -n 's/^set port_clock_latency \([0-9.]*\).*/\1/p' $(3))" \
+awk -v corners='$(2)' -v reference_pattern="$$(sed -n 's/^set port_reference_pins \[get_pins -quiet {\([^}]*\)}\].*/\1/p' $(3))" \
   -f $(LAYOUT_SUMMARY_SCRIPT) $(call layout_logs,$(1))
 endef
 

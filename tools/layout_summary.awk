@@ -30,16 +30,25 @@ BEGIN {
     need(corner_list[c] " hold slack", "not negative")
     need(corner_list[c] " recovery slack", "not negative")
     need(corner_list[c] " removal slack", "not negative")
-    need(corner_list[c] " port clock latency", "as set")
+    need(corner_list[c] " port reference, early", "any")
+    need(corner_list[c] " port reference, late", "any")
+    need(corner_list[c] " port latency, input max", "at reference")
+    need(corner_list[c] " port latency, input min", "at reference")
+    need(corner_list[c] " port latency, output max", "at reference")
+    need(corner_list[c] " port latency, output min", "at reference")
     need(corner_list[c] " tree latency, earliest", "any")
     need(corner_list[c] " tree latency, latest", "any")
     need(corner_list[c] " tree skew", "any")
   }
-  if (!is_number(port_latency)) {
-    print "no port clock latency given to compare with"
+  if (reference_pattern == "") {
+    print "no reference pin of the port delays given to compare with"
     no_corners = 1
     exit 1
   }
+  reference_regex = reference_pattern
+  gsub(/[][.$^+?(){}|\\]/, "\\\\&", reference_regex)
+  gsub(/\*/, ".*", reference_regex)
+  reference_regex = "^" reference_regex "$"
   need("cell area", "any")
   need("layout run time", "any")
   need("layout peak memory", "any")
@@ -110,18 +119,21 @@ FILENAME == report_log && /^signoff slack / {
   endpoint[name] = "  " $6
 }
 
-# Every search of the port clock must have used the latency that was set
+# Every search of a port must have counted from the reference pin of the
+# constraints, with the arrival that the pin has at that corner
 FILENAME == report_log && /^signoff port_latency / {
-  name = $3 " port clock latency"
+  name = $3 " port latency, " $5 " " $4
+  figure[name] = $6
   unit[name] = " ps"
-  if (!(name in figure) || figure[name] == $6) {
-    figure[name] = $6
-  } else {
-    figure[name] = "differing"
-  }
-  if (is_number($6) && $6 + 0 != port_latency + 0) {
-    mismatch[name] = 1
-  }
+  port_pin[name] = $7
+  port_corner[name] = $3
+}
+
+FILENAME == report_log && /^signoff port_reference / {
+  name = $3 " port reference, " ($4 == "max" ? "late" : "early")
+  figure[name] = $5
+  unit[name] = " ps"
+  reference_pin[$3] = $6
 }
 
 FILENAME == report_log && /^signoff tree / {
@@ -138,6 +150,19 @@ FILENAME == report_log && /^Design area / {
   unit["cell area"] = " um2"
 }
 
+function at_reference(name,    corner, early, late) {
+  corner = port_corner[name]
+  early = figure[corner " port reference, early"]
+  late = figure[corner " port reference, late"]
+  if (port_pin[name] != reference_pin[corner] || port_pin[name] !~ reference_regex) {
+    return 0
+  }
+  if (!is_number(early) || !is_number(late)) {
+    return 0
+  }
+  return figure[name] + 0 >= early - 0.01 && figure[name] + 0 <= late + 0.01
+}
+
 END {
   if (no_corners) {
     exit 1
@@ -152,8 +177,8 @@ END {
       verdict = "  FAILED"
     } else if (conditions[name] == "not negative" && figure[name] ~ /^-/) {
       verdict = "  FAILED"
-    } else if (conditions[name] == "as set" && (name in mismatch)) {
-      verdict = "  FAILED, set " port_latency " ps"
+    } else if (conditions[name] == "at reference" && !at_reference(name)) {
+      verdict = "  FAILED, not from " reference_pattern " at its arrival"
     } else {
       verdict = ""
     }
