@@ -20,25 +20,25 @@ N_BITS       36,480     data bits of a sector, a multiple of 8, at least 8
 
 Fixed values are set in ``brd_eq_pkg``. They are part of this specification, and the C model uses the same values.
 
-=============  ==========================  ========================================================
-name           value                       meaning
-=============  ==========================  ========================================================
-PHASES         32                          interpolator phases a sample
-H_SHIFT        7                           interpolator coefficients are in units of 2^-7
-X_W            ADC_W + 3                   interpolated sample width, two bits below the ADC LSB
-P_FRAC         20                          fraction bits of a position and of the period T
-I_FRAC         28                          fraction bits of the loop integrator
-COEF_W         10                          FIR coefficient width
-COEF_FRAC      8                           FIR coefficients are in units of 2^-8
-FIR_SHIFT      COEF_FRAC + 2 + ADC_W - OUT_W  right shift of the FIR sum
-LMS_FRAC       14                          extra fraction bits of the LMS accumulators
-ACC_W          COEF_W + LMS_FRAC           LMS accumulator width
-MAIN_TAP       floor((N_TAPS - 1) / 2)     the held tap
-D_T            32                          loop delay in interpolated beats
-D_L            32                          LMS delay in interpolated beats
-ANGLE_W        12                          angles in units of 1/4,096 of a turn
-CORDIC_STEPS   10                          CORDIC iterations
-=============  ==========================  ========================================================
+=============  ==============================  ========================================================
+name           value                           meaning
+=============  ==============================  ========================================================
+PHASES         32                              interpolator phases a sample
+H_SHIFT        7                               interpolator coefficients are in units of 2^-7
+X_W            ADC_W + 3                       interpolated sample width, two bits below the ADC LSB
+P_FRAC         20                              fraction bits of a position and of the period T
+I_FRAC         28                              fraction bits of the loop integrator
+COEF_W         10                              FIR coefficient width
+COEF_FRAC      8                               FIR coefficients are in units of 2^-8
+FIR_SHIFT      COEF_FRAC + 2 + ADC_W - OUT_W   right shift of the FIR sum
+LMS_FRAC       14                              extra fraction bits of the LMS accumulators
+ACC_W          COEF_W + LMS_FRAC               LMS accumulator width
+MAIN_TAP       floor((N_TAPS - 1) / 2)         the held tap
+D_T            32                              loop delay in interpolated beats
+D_L            32                              LMS delay in interpolated beats
+ANGLE_W        12                              angles in units of 1/4,096 of a turn
+CORDIC_STEPS   10                              CORDIC iterations
+=============  ==============================  ========================================================
 
 Ports
 -----
@@ -272,7 +272,7 @@ Reset
 Throughput and latency
 ----------------------
 
-At most one interpolated beat is formed a cycle and at most one input beat is taken a cycle. When T > 1 an output bubble appears now and then, and when T < 1 ``s_axis_tready`` drops now and then. With 200 back-to-back reads of the default format, input never idle and output never held, ``s_axis_tready`` is high in at least 99% of the cycles with the ADC 0.2% faster than the bit rate, and ``m_axis_tvalid`` is high in at least 99% of the cycles of the DATA beats with it 0.2% slower. An output beat that carries a data sample leaves at most 64 cycles after the input beat that completes the last interpolated beat it takes samples from is accepted, output never held. Interpolated beats are formed whole, so for that beat m this is the input beat that holds ADC sample floor(p(m, 7)) + INTERP_TAPS / 2, also when the output beat takes only the first samples of beat m. The rule holds whatever the input does after that beat, with two exceptions, both beats whose tlast depends on how the read ends. The last beat of a short read can wait longer, because its tlast is known only once the read has ended at the input. When the mark ends at offset 7 (k_end = 8m_f + 7), every output beat is a whole interpolated beat and is the last of a short sector if the read forms no further beat, so each beat but the N_BITS/8-th can wait for the read's next interpolated beat or its end.
+At most one interpolated beat is formed a cycle and at most one input beat is taken a cycle. When T > 1 an output bubble appears now and then, and when T < 1 ``s_axis_tready`` drops now and then. With 200 back-to-back reads of the default format, input never idle and output never held, ``s_axis_tready`` is high in at least 99% of the cycles with the ADC 0.2% faster than the bit rate, and ``m_axis_tvalid`` is high in at least 99% of the cycles from a sector's first output beat to its last with the ADC 0.2% slower. An output beat that carries a data sample leaves at most 64 cycles after the input beat that completes the last interpolated beat it takes samples from is accepted, output never held. Interpolated beats are formed whole, so for that beat m this is the input beat that holds ADC sample floor(p(m, 7)) + INTERP_TAPS / 2, also when the output beat takes only the first samples of beat m. The rule holds whatever the input does after that beat, with two exceptions, both beats whose tlast depends on how the read ends. The last beat of a short read can wait longer, because its tlast is known only once the read has ended at the input. When the mark ends at offset 7 (k_end = 8m_f + 7), every output beat is a whole interpolated beat and is the last of a short sector if the read forms no further beat, so each beat but the N_BITS/8-th can wait for the read's next interpolated beat or its end.
 
 Default read format
 -------------------

@@ -57,10 +57,10 @@ Beat m of a sector carries symbols 2m and 2m + 1. Symbol 2m is in bits 93 to 0 a
 
 A sector normally has exactly N/2 beats with tlast on the last one. The tag is taken from ``s_axis_tuser`` on the first beat. Two framing errors are handled without losing a beat:
 
-* Early tlast. A tlast before beat N/2 ends the sector. The missing symbols are erasures (z = 0 and every reliability 0), the sector is decoded, and its status has the length-error flag set.
+* Early tlast. A tlast before beat N/2 ends the sector. The missing symbols are erasures (z = 0 and every reliability 0), the sector is then handled like a full one, and its status has the length-error flag set.
 * Missing tlast. A sector closes after beat N/2 even without tlast, with the length-error flag set. The next beat starts the next sector and gives its tag.
 
-``s_axis_tready`` is low while no channel buffer is free, while an early-ended sector is being completed with erasures, and in reset. Three channel buffers are used in turn, so the block can hold one sector in output, one in decoding and one loading.
+``s_axis_tready`` is high except while no channel buffer is free, while an early-ended sector is being completed with erasures, and in reset. A buffer is free again from the second cycle after the status beat of its sector is accepted, and the completion of a sector of b beats takes the N/2 - b cycles after its tlast beat. Three channel buffers are used in turn, buffer 0 first after reset, so the block can hold one sector in output, one in decoding and one loading.
 
 Output stream
 -------------
@@ -80,7 +80,7 @@ bits     field            meaning
 63:52    reserved         zero
 =======  ===============  =================================================================
 
-A failed sector is reported like any other, with converged low. The output waits only on ``m_axis_tready``. Once the last iteration's stop decision is taken, the last beat of the sector leaves within 700 cycles if the output is never held.
+A failed sector is reported like any other, with converged low. Apart from at most one idle cycle before the status beat, the output of a sector waits only on ``m_axis_tready``. Once the last iteration's stop decision is taken, the last beat of the sector leaves within 700 cycles if the output is never held. The bound applies to decoded sectors. A sector that is not decoded leaves in turn after the sectors ahead of it.
 
 Registers
 ---------
@@ -96,7 +96,7 @@ offset   name                access  reset       fields
 0x00C    LIMIT               RW      20          bits 4:0 iteration limit, 1 to 31, other bits must be 0
 0x010    RETRY_OFFSET        RW      1           bits W_M-1:0 offset of the retry attempt, other bits must be 0
 0x014    RETRY_LIMIT         RW      20          bits 4:0 iteration limit of the retry, 1 to 31, other bits must be 0
-0x018    STATUS              RO      0x0         bit 0 decoding, bit 1 output active, bits 10:8 channel buffers in use, other bits read 0
+0x018    STATUS              RO      0x0         bit 0 decoding, bit 1 output active, bits 10:8 channel buffers in use, bit 8 + b for buffer b, other bits read 0
 0x01C    SECTOR_COUNT        RO      0           status beats sent
 0x020    FAILURE_COUNT       RO      0           status beats sent with converged low
 0x024    LENGTH_ERROR_COUNT  RO      0           status beats sent with length_error high
@@ -104,7 +104,7 @@ offset   name                access  reset       fields
 
 The read data and PSLVERR are formed in the setup phase of an access and held in flops for the access phase, so a read of STATUS shows the block as it was in the setup phase, one cycle before the access phase. A counter read returns the count held in its access phase. A counter takes a status beat in the cycle after the beat is accepted on the output and wraps at 2^32. For a status beat accepted in cycle t (m_axis_tvalid, m_axis_tready and m_axis_tlast high), a read whose access phase is cycle t + 2 or later includes the beat, and one whose access phase is cycle t + 1 or earlier does not. A write of CLEAR whose access phase is cycle c empties the counters of every beat accepted up to cycle c - 2 and keeps a beat accepted in cycle c - 1, which a counter takes in cycle c together with the clear. Such a counter then holds 1, so no sector is lost from the count.
 
-The decoder samples OFFSET, LIMIT, CTRL.RETRY_EN, RETRY_OFFSET and RETRY_LIMIT once for each sector, in the cycle the decoder takes the sector up, which is the cycle it decides either to start the first attempt or, for a sector that is not decoded, to report it at once. The sample takes the values held at the start of that cycle, so a write in the same cycle applies from the next sector on. A write never changes a sector already started.
+The decoder samples OFFSET, LIMIT, CTRL.RETRY_EN, RETRY_OFFSET and RETRY_LIMIT once for each sector, in the cycle the decoder takes the sector up, which is the cycle it decides either to start the first attempt or, for a sector that is not decoded, to report it. The sample takes the values held at the start of that cycle, so a write in the same cycle applies from the next sector on. A write never changes a sector already started.
 
 Reset
 -----
