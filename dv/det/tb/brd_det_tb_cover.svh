@@ -149,7 +149,9 @@ function automatic void cover_clear(input bit counted);
   clear_cover.sample();
 endfunction
 
+// A netlist has no engine ports to probe, so its runs leave these points out
 function automatic void cover_slots();
+`ifndef BRD_DET_GATE_LEVEL
   for (int engine = 0; engine < CFG_E; engine++) begin
     cover_engine = engine;
     if (u_dut.in_engine_open[engine] === 1'b1) begin
@@ -161,6 +163,7 @@ function automatic void cover_slots();
       output_slot_cover.sample();
     end
   end
+`endif
 endfunction
 
 // A held output beat counts for a window once it has waited the W + A
