@@ -12,7 +12,7 @@ PNR_LISTS = $(call cfg_list,$(PNR_CFG)) $(UNITS_LIST)
 # One copy of the write registers for each channel buffer, checked in the netlist
 WRITE_COPIES_CHECK = python3 scripts/write_copies.py
 
-.PHONY: synth-report pnr pnr-report
+.PHONY: synth-report pnr pnr-report pnr-signoff
 
 # Figures of the last make synth
 synth-report:
@@ -29,4 +29,10 @@ pnr:
 
 # Figures of the last make pnr, checked against the sign-off conditions
 pnr-report:
+	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS),$(PNR_SDC))
+
+# Sign-off hook and summary again on the last make pnr, without a new layout
+pnr-signoff:
+	$(call need_files,$(PNR_CONFIG) $(PNR_SDC) $(PNR_DIR)/syn/out/net.v)
+	$(call layout_report_run,$(PNR_CONFIG),$(PNR_DIR)/syn/out/net.v,$(PNR_DIR))
 	$(call layout_summary,$(PNR_DIR),$(PNR_CORNERS),$(PNR_SDC))

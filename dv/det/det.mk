@@ -113,9 +113,9 @@ DET_PNR_TARGET ?= finish
 DET_PNR_NETLIST = $(DET_PNR_DIR)/syn/out/net.v
 DET_PNR_ROUTED = $(DET_PNR_DIR)/results/asap7/$(DET_TOP)/base/6_final.v
 
-.PHONY: det-synth-pnr det-pnr det-pnr-report det-equiv-routed det-gls
+.PHONY: det-synth-pnr det-pnr det-pnr-report det-pnr-signoff det-equiv-routed det-gls
 
-det-synth-pnr det-pnr det-pnr-report det-equiv-routed det-gls: TOP = $(DET_TOP)
+det-synth-pnr det-pnr det-pnr-report det-pnr-signoff det-equiv-routed det-gls: TOP = $(DET_TOP)
 det-synth-pnr det-pnr det-equiv-routed: SYNTH_PARAMETERS = $(DET_PNR_PARAMETERS)
 
 # Synthesis of the layout configuration alone, as make det-pnr does it
@@ -132,6 +132,12 @@ det-pnr: det-synth-pnr
 	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
 
 det-pnr-report:
+	$(call layout_area_and_hold,$(DET_PNR_DIR))
+	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
+
+det-pnr-signoff:
+	$(call need_files,$(DET_PNR_CONFIG) $(DET_PNR_SDC) $(DET_PNR_NETLIST))
+	$(call layout_report_run,$(DET_PNR_CONFIG),$(DET_PNR_NETLIST),$(DET_PNR_DIR))
 	$(call layout_area_and_hold,$(DET_PNR_DIR))
 	$(call layout_summary,$(DET_PNR_DIR),$(PNR_CORNERS),$(DET_PNR_SDC))
 

@@ -1,7 +1,7 @@
 # Equalizer sign-off targets, included by the Makefile after dv/eq/eq.mk.
 # Tool commands are in tools/flow.mk.
 
-.PHONY: eq-equiv eq-synth-pnr eq-pnr eq-pnr-report eq-equiv-routed eq-gls
+.PHONY: eq-equiv eq-synth-pnr eq-pnr eq-pnr-report eq-pnr-signoff eq-equiv-routed eq-gls
 
 # Equivalence of the synthesized shipped build with its RTL
 eq-equiv: eq-synth
@@ -21,7 +21,7 @@ EQ_PNR_TARGET ?= finish
 EQ_PNR_NETLIST = $(EQ_PNR_DIR)/syn/out/net.v
 EQ_PNR_ROUTED = $(EQ_PNR_DIR)/results/asap7/$(EQ_TOP)/base/6_final.v
 
-eq-synth-pnr eq-pnr eq-pnr-report eq-equiv-routed eq-gls: TOP = $(EQ_TOP)
+eq-synth-pnr eq-pnr eq-pnr-report eq-pnr-signoff eq-equiv-routed eq-gls: TOP = $(EQ_TOP)
 eq-synth-pnr eq-pnr eq-equiv-routed: SYNTH_PARAMETERS = $(EQ_PNR_PARAMETERS)
 
 # Synthesis of the layout configuration alone, as make eq-pnr does it
@@ -38,6 +38,12 @@ eq-pnr: eq-synth-pnr
 	$(call layout_summary,$(EQ_PNR_DIR),$(PNR_CORNERS),$(EQ_PNR_SDC))
 
 eq-pnr-report:
+	$(call layout_area_and_hold,$(EQ_PNR_DIR))
+	$(call layout_summary,$(EQ_PNR_DIR),$(PNR_CORNERS),$(EQ_PNR_SDC))
+
+eq-pnr-signoff:
+	$(call need_files,$(EQ_PNR_CONFIG) $(EQ_PNR_SDC) $(EQ_PNR_NETLIST))
+	$(call layout_report_run,$(EQ_PNR_CONFIG),$(EQ_PNR_NETLIST),$(EQ_PNR_DIR))
 	$(call layout_area_and_hold,$(EQ_PNR_DIR))
 	$(call layout_summary,$(EQ_PNR_DIR),$(PNR_CORNERS),$(EQ_PNR_SDC))
 

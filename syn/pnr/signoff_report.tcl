@@ -58,12 +58,13 @@ foreach corner $::env(CORNERS) {
 }
 
 # Port clock as the timer used it
-# Every port delay counts from the clock's arrival at a reference pin. The
-# launch of an input and the capture of an output show that pin as the last
-# one before the external delay, and its time less the clock edge is the
-# latency of the neighbours' clock, which must lie between the early and late
-# arrival of the rising edge at that pin at the same corner.
-proc port_clock_arrival {report} {
+# Every port delay must count from the one pin that the layout constraints
+# beside this file name as the reference. For each port, corner and search, the launch of an
+# input and the capture of an output show the last pin of the clock path
+# before the external delay, and its time less the clock edge is the latency
+# used. The arrival of the rising edge at the reference pin gives the early
+# and late values that the searches must have used at that corner.
+proc port_clock_arrival {report side} {
   set edge none
   set found [list none none]
   foreach line [split $report "\n"] {
@@ -73,33 +74,24 @@ proc port_clock_arrival {report} {
       if {$edge ne "none"} {
         set found [list $pin [format %.2f [expr {$time - $edge}]]]
       }
-    } elseif {[regexp {(input|output) external delay} $line]} {
+    } elseif {[string match "* $side external delay*" $line]} {
       return $found
     }
   }
   return [list none none]
 }
 
+set reference_pattern none
+set stream [open [file join [file dirname [info script]] $::env(DESIGN_NAME).sdc]]
+regexp {set port_reference_pins \[get_pins -quiet \{([^\}]*)\}\]} [read $stream] -> reference_pattern
+close $stream
+set reference_matches [get_pins -quiet $reference_pattern]
 set reference_pin none
-foreach corner $::env(CORNERS) {
-  foreach delay {max min} {
-    foreach side {input output} {
-      if {$side eq "output"} {
-        set port [lindex [all_outputs] 0]
-        set command [list report_checks -to $port -path_delay $delay -corner $corner -format full_clock_expanded]
-      } else {
-        set port [lindex [all_inputs -no_clocks] 0]
-        set command [list report_checks -from $port -path_delay $delay -corner $corner -format full_clock_expanded]
-      }
-      sta::with_output_to_variable report {eval $command}
-      lassign [port_clock_arrival $report] pin latency
-      if {$reference_pin eq "none"} {
-        set reference_pin $pin
-      }
-      puts "signoff port_latency $corner $delay $side $latency $pin"
-    }
-  }
+if {[llength $reference_matches] == 1} {
+  set reference_pin [get_full_name [lindex $reference_matches 0]]
 }
+puts "signoff port_reference_pin $reference_pin matches [llength $reference_matches]"
+
 foreach corner $::env(CORNERS) {
   set early none
   set late none
@@ -109,8 +101,55 @@ foreach corner $::env(CORNERS) {
       regexp {^\(\S+ \^\) r ([-0-9.]+):([-0-9.]+)} $line -> early late
     }
   }
-  puts "signoff port_reference $corner min $early $reference_pin"
-  puts "signoff port_reference $corner max $late $reference_pin"
+  puts "signoff port_reference $corner $early $late"
+}
+
+# One line a corner, search and side: the lowest and highest latency of the
+# ports timed from the reference, their number, the ports timed from another
+# pin and the ports that no path reaches
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    foreach side {input output} {
+      set lowest none
+      set highest none
+      set timed 0
+      set other 0
+      set pathless 0
+      if {$side eq "input"} {
+        set ports [all_inputs -no_clocks]
+      } else {
+        set ports [all_outputs]
+      }
+      foreach port $ports {
+        if {$side eq "input"} {
+          sta::with_output_to_variable report {
+            report_checks -from $port -path_delay $delay -corner $corner -format full_clock_expanded
+          }
+        } else {
+          sta::with_output_to_variable report {
+            report_checks -to $port -path_delay $delay -corner $corner -format full_clock_expanded
+          }
+        }
+        if {![regexp {slack \((MET|VIOLATED)\)} $report]} {
+          incr pathless
+          continue
+        }
+        lassign [port_clock_arrival $report $side] pin latency
+        if {$pin ne $reference_pin || $latency eq "none"} {
+          incr other
+          continue
+        }
+        incr timed
+        if {$lowest eq "none" || $latency < $lowest} {
+          set lowest $latency
+        }
+        if {$highest eq "none" || $latency > $highest} {
+          set highest $latency
+        }
+      }
+      puts "signoff port_latency $corner $delay $side $lowest $highest $timed $other $pathless"
+    }
+  }
 }
 
 # Insertion delay and skew of the tree at each corner
