@@ -235,6 +235,22 @@ rc=$$?; echo "layout ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
 [ $$rc -eq 0 ] || { tail -n 30 $(4)/flow.log; echo "layout stopped, see $(4)/flow.log"; exit 1; }
 endef
 
+# The flow's final report stage again on a finished layout, with the sign-off
+# hook as it is now. It writes the routed results and 6_report.log anew from
+# the same filled layout.
+# $(1) flow config, $(2) netlist, $(3) work folder
+define layout_report_run
+[ -n "$(ROUTER_EXE)" ] || { echo "$(ROUTER) not found"; exit 1; }
+[ -f $(3)/results/asap7/$(TOP)/base/6_1_fill.odb ] || { echo "no finished layout in $(3)"; exit 1; }
+start=$$(date +%s); \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(ROUTER_EXE) \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(2)) $(LAYOUT_ROUTER_SETTINGS) \
+  do-6_report > $(3)/final_report.log 2>&1; \
+rc=$$?; echo "final report ran $$(( $$(date +%s) - start )) s, exit status $$rc"; \
+[ $$rc -eq 0 ] || { tail -n 30 $(3)/final_report.log; echo "final report stopped, see $(3)/final_report.log"; exit 1; }
+endef
+
 # Figures of one layout against the sign-off conditions: stage times, router
 # DRC and antenna counts, open nets, ports without a min or max delay, and the
 # worst setup, hold, recovery and removal slack at each corner. A missing log,

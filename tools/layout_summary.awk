@@ -20,6 +20,7 @@ BEGIN {
   need("antenna pin violations", "zero")
   need("ports", "any")
   need("ports without a min or max delay", "zero")
+  need("port reference pins found", "one")
   if (split(corners, corner_list, " ") == 0) {
     print "no corners given"
     no_corners = 1
@@ -32,10 +33,12 @@ BEGIN {
     need(corner_list[c] " removal slack", "not negative")
     need(corner_list[c] " port reference, early", "any")
     need(corner_list[c] " port reference, late", "any")
-    need(corner_list[c] " port latency, input max", "at reference")
-    need(corner_list[c] " port latency, input min", "at reference")
-    need(corner_list[c] " port latency, output max", "at reference")
-    need(corner_list[c] " port latency, output min", "at reference")
+    need(corner_list[c] " port latency, input max", "late")
+    need(corner_list[c] " port latency, input min", "early")
+    need(corner_list[c] " port latency, output max", "early")
+    need(corner_list[c] " port latency, output min", "late")
+    need(corner_list[c] " ports not from the reference", "zero")
+    need(corner_list[c] " ports without a path", "any")
     need(corner_list[c] " tree latency, earliest", "any")
     need(corner_list[c] " tree latency, latest", "any")
     need(corner_list[c] " tree skew", "any")
@@ -46,8 +49,8 @@ BEGIN {
     exit 1
   }
   reference_regex = reference_pattern
-  gsub(/[][.$^+?(){}|\\]/, "\\\\&", reference_regex)
-  gsub(/\*/, ".*", reference_regex)
+  gsub(/[].$^+?(){}|\\[]/, "\\\\&", reference_regex)
+  gsub(/\*/, "[^/]*", reference_regex)
   reference_regex = "^" reference_regex "$"
   need("cell area", "any")
   need("layout run time", "any")
@@ -119,21 +122,41 @@ FILENAME == report_log && /^signoff slack / {
   endpoint[name] = "  " $6
 }
 
-# Every search of a port must have counted from the reference pin of the
-# constraints, with the arrival that the pin has at that corner
-FILENAME == report_log && /^signoff port_latency / {
-  name = $3 " port latency, " $5 " " $4
-  figure[name] = $6
-  unit[name] = " ps"
-  port_pin[name] = $7
-  port_corner[name] = $3
+# Every port must have been timed from the pin that the constraints name,
+# at its early or late arrival at that corner as the search requires. A
+# figure given twice is not taken.
+function take(name, value) {
+  if (name in figure) {
+    value = "repeated"
+  }
+  figure[name] = value
+}
+
+FILENAME == report_log && /^signoff port_reference_pin / {
+  take("port reference pins found", $5)
+  reference_name = $3
+  endpoint["port reference pins found"] = "  " $3
 }
 
 FILENAME == report_log && /^signoff port_reference / {
-  name = $3 " port reference, " ($4 == "max" ? "late" : "early")
-  figure[name] = $5
+  take($3 " port reference, early", $4)
+  take($3 " port reference, late", $5)
+  unit[$3 " port reference, early"] = " ps"
+  unit[$3 " port reference, late"] = " ps"
+}
+
+FILENAME == report_log && /^signoff port_latency / {
+  name = $3 " port latency, " $5 " " $4
+  take(name, $6 == $7 ? $6 : $6 ".." $7)
   unit[name] = " ps"
-  reference_pin[$3] = $6
+  other[$3] += $9
+  if (!(($3 " ports without a path") in figure) || $10 > figure[$3 " ports without a path"]) {
+    figure[$3 " ports without a path"] = $10
+  }
+  if ($8 + 0 == 0) {
+    figure[name] = "none"
+  }
+  figure[$3 " ports not from the reference"] = other[$3]
 }
 
 FILENAME == report_log && /^signoff tree / {
@@ -150,17 +173,13 @@ FILENAME == report_log && /^Design area / {
   unit["cell area"] = " um2"
 }
 
-function at_reference(name,    corner, early, late) {
-  corner = port_corner[name]
-  early = figure[corner " port reference, early"]
-  late = figure[corner " port reference, late"]
-  if (port_pin[name] != reference_pin[corner] || port_pin[name] !~ reference_regex) {
+function at_reference(name,    corner, expected) {
+  corner = substr(name, 1, index(name, " ") - 1)
+  expected = figure[corner " port reference, " conditions[name]]
+  if (!is_number(expected)) {
     return 0
   }
-  if (!is_number(early) || !is_number(late)) {
-    return 0
-  }
-  return figure[name] + 0 >= early - 0.01 && figure[name] + 0 <= late + 0.01
+  return figure[name] - expected <= 0.01 && expected - figure[name] <= 0.01
 }
 
 END {
@@ -177,8 +196,10 @@ END {
       verdict = "  FAILED"
     } else if (conditions[name] == "not negative" && figure[name] ~ /^-/) {
       verdict = "  FAILED"
-    } else if (conditions[name] == "at reference" && !at_reference(name)) {
-      verdict = "  FAILED, not from " reference_pattern " at its arrival"
+    } else if (conditions[name] == "one" && (figure[name] != 1 || reference_name !~ reference_regex)) {
+      verdict = "  FAILED, not one pin of " reference_pattern
+    } else if ((conditions[name] == "early" || conditions[name] == "late") && !at_reference(name)) {
+      verdict = "  FAILED, not the " conditions[name] " arrival at the reference pin"
     } else {
       verdict = ""
     }
