@@ -3,7 +3,7 @@
 
 source [file join [file dirname $::env(SDC_FILE)] .. brd_top.sdc]
 
-# Port clock
+# Port reference
 # The neighbouring blocks launch and capture from a tree like ours, so every
 # port delay counts from the clock's arrival at the last flop of our reset
 # synchronizer, which follows our tree at each corner.

@@ -57,13 +57,13 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Port clock as the timer used it
+# Port latency as the timer used it
 # Every port delay must count from the one pin that the layout constraints
-# beside this file name as the reference. For each port, corner and search, the launch of an
-# input and the capture of an output show the last pin of the clock path
-# before the external delay, and its time less the clock edge is the latency
-# used. The arrival of the rising edge at the reference pin gives the early
-# and late values that the searches must have used at that corner.
+# in this folder name as the reference. For each port, corner and search,
+# the launch of an input and the capture of an output show the last pin of
+# the clock path before the external delay, and its time less the clock edge
+# is the latency used. The arrival of the rising edge at the reference pin
+# gives the early and late values that the searches must have used.
 proc port_clock_arrival {report side} {
   set edge none
   set found [list none none]
