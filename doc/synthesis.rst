@@ -22,7 +22,7 @@ load                       2 fF                        every output
 
 The minimum input delay stands for the shortest path from a flop of the neighbouring block, and the minimum output delay for 20 ps of hold time at the receiving flop. A path from an input straight to an output gets the remaining 40% of the period. The APB response was such a path until it was registered in the setup phase (see below).
 
-``rst_n`` gets no delay in synthesis. It feeds only the two flops of ``brd_rst_sync``, and an untimed input tells synthesis to leave the gates in front of a synchronizer alone. Before placement we time the data pins only, because the reset tree behind the synchronizer is not yet buffered. The layout constraints (``syn/pnr/brd_top.sdc``) read the same file and add the delays of ``rst_n`` into the two synchronizer flops. The recovery and removal checks of the reset tree are reported at every stage of the layout. There are no false paths and no multicycle paths.
+``rst_n`` gets no delay in synthesis. It feeds only the two flops of ``brd_rst_sync``, and an untimed input tells synthesis to leave the gates in front of a synchronizer alone. Before placement we time the data pins only, because the reset tree behind the synchronizer is not yet buffered. The layout constraints (``syn/pnr/brd_top.sdc``) read the same file, count the port delays from the clock's arrival inside the block (see Port timing below) and add the delays of ``rst_n`` into the two synchronizer flops. The recovery and removal checks of the reset tree are reported at every stage of the layout. There are no false paths and no multicycle paths.
 
 Results at the shipped size
 ---------------------------
@@ -147,16 +147,20 @@ Rows and power stripes keep 4 um from the sides of a macro (``MACRO_ROWS_HALO_X`
 Port timing
 ~~~~~~~~~~~
 
-The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours, so in the layout every port delay is taken against a virtual clock (``clk_ports``) whose source latency is fixed at 540 ps. We took that value from the routed tree of the automatic macro placement (508 to 600 ps at WC), where it was the insertion delay of most registers, and it stayed when the placed macros brought a new tree. In the layout of the results below the tree reaches its pins at 545 to 602 ps at WC, so 540 ps now lies 5 ps ahead of its earliest pin. The middle of the tree is about 35 ps later (the median pin was at 576 ps on global routes). Moving the latency there needs a layout run of its own, which has not been made. Until then the inputs have about 35 ps more setup budget than the model of the neighbours intends, and the outputs about 35 ps less. The delays themselves are those of synthesis. ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
+The neighbouring blocks launch our inputs and capture our outputs from a clock tree like ours. In the layout every input and output delay therefore counts from the arrival of ``clk`` at one reference pin inside our block, the clock pin of the last flop of the reset synchronizer (``u_rst_sync.rst_n_sync_q``). That arrival follows our own tree at each corner and in each search, so the neighbours' clock moves with ours. Before clock tree synthesis the clock is ideal, and the ports see it at time 0 like every register. The delays are those of synthesis, and ``rst_n`` is timed like the other inputs into the two flops of the reset synchronizer.
 
-The budgets follow from the latency. An input leaves the neighbour at 540 ps plus its delay, at least 50 ps and at most 625 ps, and is captured at the tree's arrival at our register. At WC the tree arrives at about 545 to 602 ps, so an input path must take at most about 1,460 ps for setup, and hold needs no padding. At BC the tree arrives at about 322 to 379 ps, so an input has about 210 ps of hold margin or more before any padding. An output must reach the port by 2,083 + 540 - 625 = 1,998 ps for setup, which leaves about 1,350 ps after the clock-to-output of a register at WC, and no earlier than 540 + 20 = 560 ps for hold. That hold budget is the cost of a single latency: at BC our registers launch at about 322 to 379 ps, so an output is padded by up to about 240 ps of hold buffers at BC, which cost it setup margin at WC (about 450 ps in the earlier floorplan). The sign-off hook reads the latency back from the capture of an output and the launch of an input at each corner and for both searches, and ``make pnr`` fails unless every one equals the value set in the constraints.
+With R the arrival at the reference pin, an input leaves the neighbour between R + 50 ps and R + 625 ps and is captured at the tree's arrival at our register. An output must reach the port by 2,083 + R - 625 ps for setup and no earlier than R + 20 ps for hold. The timer gives the pin an early and a late arrival, and each search takes the one that is harder for its check: the late arrival for the launch of an input in the max search and for the capture of an output in the min search, and the early arrival for the other two.
 
-Timed against ``clk`` at the port instead, as in the first layouts, every input needed the whole insertion delay of the tree (about 527 ps) in hold buffers at BC, and those on the APB decode made it miss setup at WC by 45.7 ps.
+In the layout of the results below the reference pin sees the clock at 646.7 ps (early) to 668.3 ps (late) at WC, and our registers at 631.0 to 721.7 ps. An output must then reach the port by 2,083 + 646.7 - 625 = 2,104.7 ps. So an input path and an output path each get about 1,460 ps at WC, give or take the distance of their register from the reference pin in the tree, which is at most 75 ps here. At BC the reference pin sees the clock at 392.9 to 406.7 ps and our registers at 359.0 to 451.4 ps, so an input has about 50 ps of hold margin and an output needs about 20 ps of path, give or take up to about 60 ps in the same way.
+
+The sign-off hook takes the name of the reference pin from the layout constraints and gives the early and late arrival of the clock there at each corner. For every port, corner and search it reads the latency that the launch of an input or the capture of an output used and the pin that latency was taken at. ``make pnr`` fails unless exactly one pin matches the name and every port that a timed path reaches was timed from that pin at the arrival that its search requires. The ports that no timed path reaches are counted. ``make pnr-signoff`` runs the final report and the hook again on a finished layout, so that a change of the hook can be checked without a new layout.
 
 Clock tree
 ~~~~~~~~~~
 
-In the layout of the results below the tree has 5,062 buffers in 11 to 14 levels, and most leaves drive 14 to 18 pins. The table gives its insertion delay and skew at each step, rising edges, from the earliest to the latest register or macro pin. The first line is the report of clock tree synthesis. The other lines after it are timed at WC on the saved design of the step, with the wires estimated as that step estimated them, and the last line is the final report on extracted wires.
+In the layout of the results below the tree reaches its pins at 631.0 to 721.7 ps at WC and at 359.0 to 451.4 ps at BC on extracted wires, rising edges from the earliest to the latest register or macro pin. Clock tree synthesis built it with 3,244 buffers and reported 681.2 to 697.1 ps, a skew of 15.9 ps and a largest slew at a register of 42.7 ps. After extraction the skew is 90.7 ps at WC and 92.3 ps at BC. The widest pair in the setup skew of the final report lies in brd_mem, from ``issue_bank_app_s4`` to ``issue_part_app_s5`` of the same bit, 75.2 ps apart. We have not traced that growth further.
+
+The layout before it, on commit 2ad8a41 with the same RTL, floorplan and settings, had a tree of 5,062 buffers in 11 to 14 levels, and most leaves drove 14 to 18 pins. The table gives its insertion delay and skew at each step. The first line is the report of clock tree synthesis. The other lines after it are timed at WC on the saved design of the step, with the wires estimated as that step estimated them, and the last line is the final report on extracted wires.
 
 =========================================  ==================  ==================  ============
 step and wires                             WC                  BC                  make target
@@ -169,7 +173,7 @@ final report, extracted                    545 to 602 ps, 57   322 to 379 ps, 57
 
 The last figure of each cell is the skew in ps. The median pin sat at 566 ps after clock tree synthesis and at 576 ps on global routes.
 
-The tree of the earlier clean layout, built with the same floorplan and settings but with the platform's wire values alone, was balanced to 25 ps by clock tree synthesis and came out at 127 ps after extraction. To find where, we ran ``make pnr`` once more on that setup up to global routing and timed each saved step in the same way:
+The tree of the release layout, built with the same floorplan and settings but with the platform's wire values alone, was balanced to 25 ps by clock tree synthesis and came out at 127 ps after extraction. To find where, we ran ``make pnr`` once more on that setup up to global routing and timed each saved step in the same way:
 
 =========================================  ====================  ========  ============
 step and wires                             WC                    median    make target
@@ -182,7 +186,7 @@ final report, extracted (earlier run)      535 to 662 ps, 127    not read  ``mak
 
 The three models disagree because the router estimates wires from the values of the platform's ``setRC.tcl`` unless extraction rules have been read, and the stock flow reads none. Clock tree synthesis prices the wires one way on placement, the steps on global routes another way, and only the final report uses the extraction rules. The long branches with few levels moved most. On global routes about a fifth of the pins (those from 780 to 810 ps) hung on branches of 11 levels with long trunks, such as the registers of ``gen_lane[5].u_retire`` of brd_vnu at the right end of the middle band, whose branch runs out to x = 641 um and back to 558 um. The latest of them came 168 ps after the latest pin of the tree as clock tree synthesis left it. The hold repair on global routes then padded the paths that this estimated skew made short, with 12,535 buffers, and on extracted wires the same tree came out faster and uneven in another way. The widest pair of the setup search, ``pair_min_s4`` and ``minimum_s5`` of ``gen_lane[5].u_retire``, was already the widest pair at BC after clock tree synthesis (41.9 ps), and was 109 ps apart after extraction.
 
-The layout now reads the extraction rules before every step, so that every estimate forecasts the extraction. Clock tree synthesis then built smaller leaf clusters (5,062 buffers against 3,275), and the hold repair on global routes inserted 798 buffers instead of 12,535. From the report of clock tree synthesis to sign-off the pins moved by at most 29 ps, and the skew grew from 20 ps to 57 ps. We have not traced that growth further.
+The layout now reads the extraction rules before every step, so that every estimate forecasts the extraction. Clock tree synthesis then built smaller leaf clusters (5,062 buffers against 3,275), and the hold repair on global routes inserted 798 buffers instead of 12,535. In the layout of commit 2ad8a41 the pins moved by at most 29 ps from the report of clock tree synthesis to sign-off, and the skew grew from 20 ps to 57 ps. We have not traced that growth further.
 
 The tree of the automatic macro placement, in the earlier layouts below, had 12 levels and 2,074 buffers:
 
@@ -196,37 +200,41 @@ after detailed routing, extracted      508 to 600 ps, 92   298 to 363 ps, 65  ``
 
 The routed figures of that tree come from the first of those attempts, timed on its routed design with extracted wires. The routed tree at BC was about 60 ps faster than the estimate on global routes, which is why the outputs still missed hold after the repair on global routes and why the layout now repairs once more after detailed routing.
 
-In the earlier layout with the port clock following the tree, the router bracketed the port clock between 480 and 1,208 ps. We reran that setup up to global routing to find the late end. Clock tree synthesis built a tree of 20 levels and 3,866 buffers there, and warned that one leaf net (``clknet_leaf_0_clk``) had a slew of 797 ps. Its BUFx24 leaf sat 192 um away from its only sink, the clock pin of channel-buffer macro ``gen_buffer[1].gen_bank[7]`` of brd_in, and that pin was the latest of the whole tree. With the fixed port latency the tree is built without that mode, its largest slew at a register is 163 ps, and no pin is late by more than the skew above.
-
 Results
 ~~~~~~~
 
-The layout of the shipped RTL with the placed macros of the floorplan above is clean. Every net is routed, neither the router nor the check of the final report finds a design-rule violation, and no slack is negative at either corner:
+The layout on commit 3f16e55, the shipped RTL with the placed macros of the floorplan above, is clean. Every net is routed, neither the router nor the check of the final report finds a design-rule violation, and no slack is negative at either corner:
 
-====================================  ========================================  ============
-figure                                value                                     make target
-====================================  ========================================  ============
-signal nets, open                     535,809, none open                        ``make pnr``
-router DRC violations                 0                                         ``make pnr``
-DRC violations of the final report    0                                         ``make pnr``
-antenna violations, nets and pins     0 and 0                                   ``make pnr``
-ports without a min or max delay      0 of 368                                  ``make pnr``
-port clock latency read back          540.00 ps at both corners, both searches  ``make pnr``
-worst setup slack, WC                 +602.9 ps                                 ``make pnr``
-worst hold slack, WC                  +59.4 ps                                  ``make pnr``
-worst recovery and removal slack, WC  +1,015.3 ps and +168.1 ps                 ``make pnr``
-worst setup slack, BC                 +846.1 ps                                 ``make pnr``
-worst hold slack, BC                  +19.1 ps                                  ``make pnr``
-worst recovery and removal slack, BC  +1,139.2 ps and +83.0 ps                  ``make pnr``
-hold buffers inserted                 4,032                                     ``make pnr``
-cell area                             213,057 um2                               ``make pnr``
-run time of the layout stages         4,018 s                                   ``make pnr``
-peak memory of a layout stage         8.7 GB (detailed routing)                 ``make pnr``
-====================================  ========================================  ============
+================================================  =====================================================  ====================
+figure                                            value                                                  make target
+================================================  =====================================================  ====================
+signal nets, open                                 530,941, none open                                     ``make pnr``
+router DRC violations                             0                                                      ``make pnr``
+DRC violations of the final report                0                                                      ``make pnr``
+antenna violations, nets and pins                 0 and 0                                                ``make pnr``
+ports without a min or max delay                  0 of 368                                               ``make pnr``
+worst setup slack, WC                             +714.8 ps                                              ``make pnr``
+worst hold slack, WC                              +50.8 ps                                               ``make pnr``
+worst recovery and removal slack, WC              +978.8 ps and +155.8 ps                                ``make pnr``
+worst setup slack, BC                             +1,101.8 ps                                            ``make pnr``
+worst hold slack, BC                              +18.6 ps                                               ``make pnr``
+worst recovery and removal slack, BC              +1,225.6 ps and +93.0 ps                               ``make pnr``
+reference pin arrival, WC                         646.7 to 668.3 ps                                      ``make pnr``
+reference pin arrival, BC                         392.9 to 406.7 ps                                      ``make pnr``
+port latency, WC, max and min search              inputs 668.3 and 646.7 ps, outputs 646.7 and 668.3 ps  ``make pnr-signoff``
+port latency, BC, max and min search              inputs 406.7 and 392.9 ps, outputs 392.9 and 406.7 ps  ``make pnr-signoff``
+ports from another pin, and ports without a path  0, and 7 of 368, at both corners                       ``make pnr-signoff``
+clock tree at WC, extracted                       631.0 to 721.7 ps, skew 90.7 ps                        ``make pnr``
+clock tree at BC, extracted                       359.0 to 451.4 ps, skew 92.3 ps                        ``make pnr``
+hold buffers inserted                             2,292                                                  ``make pnr``
+cell area and utilization                         212,742 um2, 41%                                       ``make pnr``
+run time of the layout stages                     1,393 s                                                ``make pnr``
+peak memory of a layout stage                     8.5 GB (detailed routing)                              ``make pnr``
+================================================  =====================================================  ====================
 
-The slacks are those of the final report, on wires extracted with the platform's rules. The worst setup endpoint at WC is ``minimum_s5`` of ``gen_lane[7].u_retire`` in brd_vnu, and at BC the register of ``apb_pslverr``. The worst hold endpoint at BC is write-data pin ``wd_in[69]`` of row-state lane 4, and at WC a pipeline register of brd_vnu. Hold buffers were inserted in four rounds: 14 in the floorplan, 3,053 after clock tree synthesis, 798 on the global routes and 167 by the repair after detailed routing. Detailed routing ended with no violation, and the repair after it kept its first round.
+The slacks are those of the final report, on wires extracted with the platform's rules. The worst setup endpoint at WC is ``minimum_s6`` of ``gen_lane[2].u_issue`` in brd_vnu, and at BC a bit of ``retry_limit`` in brd_out_regs. The worst hold endpoint at BC is write-data pin ``wd_in[73]`` of an APP sub-bank (bank 5, sub-bank 0), and at WC ``difference_s6`` of ``gen_lane[0].u_issue`` in brd_vnu, followed by the register of ``apb_pslverr`` (+51.3 ps). The worst removal at both corners is at ``bank_write_s5`` of brd_out_staging. Hold buffers were inserted in three stages: 1,250 after clock tree synthesis, 583 on the global routes and 459 in the stage of detailed routing. The repair after detailed routing found +714.9 ps of setup and +17.3 ps of hold on the routed design, with 30 pins at or over their limits, and kept its first round, which left +18.6 ps of hold and no pin over a limit. ``make pnr-signoff`` later ran the final report again on the same layout, with the hook that checks every port, and gave the same slacks, arrivals and latencies.
 
-The figures come from ``make pnr`` with ``JOBS=4`` on the RTL as it ships, with the setting of ``syn/pnr/config.mk`` that has every step estimate wires from the extraction rules, on a shared 8-core machine where other jobs ran at the same time. The peak memory is that of the flow's stage log. The release layout, with the platform's wire values, was clean as well, with setup +232.9 ps at WC, hold +22.0 ps at BC, 16,125 hold buffers and 1,687 s of layout stages on eight threads. Its routed netlist was proved equivalent to the RTL (``make equiv-routed``), and so was the routed netlist of this layout (see Equivalence and gate-level runs).
+The figures come from ``make pnr`` with ``JOBS=4`` on commit 3f16e55, whose decoder RTL is the RTL as it ships, with the setting of ``syn/pnr/config.mk`` that has every step estimate wires from the extraction rules, on a shared 8-core machine where other jobs ran at the same time. The layout step took 1,505 s of wall time, and the peak memory is that of the flow's stage log. The two layouts before it were clean as well. The release layout, with the platform's wire values, had setup +232.9 ps at WC, hold +22.0 ps at BC, 16,125 hold buffers and 1,687 s of layout stages on eight threads. The layout of commit 2ad8a41, with the wire estimates of this one, had setup +602.9 ps at WC, hold +19.1 ps at BC, 4,032 hold buffers and 4,018 s of layout stages on four threads. The routed netlists of all three were proved equivalent to the RTL (``make equiv-routed``, see Equivalence and gate-level runs).
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
@@ -250,7 +258,7 @@ Both runs ended with the same short on M6, between the nets of write-data bits 5
 
 The first attempt with placed macros used 30 um channels and gaps of 27 um between pairs, with rows in both, and the macros of a column touched. The channel buffers routed without trouble there, but global routing overflowed M6 at the pin edges of the extrinsic and the right-hand row-state pair (0.5% of the die above capacity, 116% at the worst spot). Most of the nets there were write data of the row-state lanes, whose drivers sat 150 to 250 um away in the middle of the die, and M6 is the only layer on which a wire crosses a macro sideways. Detailed routing fell from 63,290 violations after its first round to 109 after its seventh and then rose again, to between 130 and 321. We stopped it after 49 rounds (about 32 minutes, at a peak of 10.2 GB) with 256 violations. Two kinds were left: M6 shorts in the channel of the extrinsic pair, and M4 spacing faults at ``rd_out[0]`` of every macro that sat on another, whose wire ran beside the end of a supply stripe on M4. That run inserted 3,857 hold buffers after clock tree synthesis and 9,610 on the global routes, and met setup by 341.3 ps on the global routes. The floorplan above follows from it: the pairs stand back to back, so the channels are 51.4 um wide and hold all the rows beside the macros, and stacked macros are 2.16 um apart. Global routing of the clean run was over capacity on 0.1% of the die, with 109% at the worst spot, at a pin edge of the extrinsic pair.
 
-The first layouts, with the ports against ``clk``, routed cleanly but missed setup at WC by 45.7 ps on ``apb_pslverr``, with a hold slack of +8.0 ps at BC (RTL before the counters were split). A run with the ports on a virtual clock that followed the tree missed hold at every output by up to 666.9 ps and was stopped in detailed routing.
+The first layouts, on the RTL before the counters were split, routed cleanly but missed setup at WC by 45.7 ps on ``apb_pslverr``, with a hold slack of +8.0 ps at BC.
 
 Equivalence and gate-level runs
 -------------------------------
@@ -262,12 +270,12 @@ Each netlist is proved equal to the RTL by the equivalence checker, and the netl
 
 An x of the RTL is free in both jobs, so the netlist must agree whatever value it stands for. A job that runs out of time or memory gives no answer and fails its target.
 
-``make gls`` runs the synthesized netlist of Z = 32, P = 8 with the macro models of ``dv/ram_models`` and the ASAP7 cell models of the stock flow, in four states with zero cell delay and no timing checks. No register is set at time 0, so every one starts unknown. Two runs are made:
+``make gls`` runs the synthesized netlist of Z = 32, P = 8 with the macro models of ``dv/ram_models`` and the ASAP7 cell models of the stock flow, in four states with zero cell delay and no timing checks. No register is set at time 0, so every one starts unknown. The routed netlist of ``make pnr`` runs in the same way when ``PNR_NETLIST`` names it (``build/pnr/results/asap7/brd_top/base/6_final.v``, with ``GLS_DIR`` set to a folder of its own). Two runs are made:
 
 * the ``mixed`` test of the top-level testbench (seed 15), with every output beat and status compared bit for bit with the C model. The testbench and its cover points probe two ports of ``brd_term`` (``term_sched_start`` and ``term_sched_stop``), which the flat netlist does not have. The gate-level build binds a stand-in named ``u_term`` into ``brd_top`` that holds both low (``dv/gls/brd_gls_term_probe.sv``), so the testbench runs unchanged, but the tests that wait for these pulses (``reg_decode`` and the performance runs) cannot run on a netlist.
 * ``dv/gls/brd_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LIMIT in the first cycle out of reset and then streams one sector of random symbols through the block, with its output taken at once. In every cycle from the first after the synchronizer releases until the end of the run it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``apb_pready`` and ``apb_pslverr`` are known. In reset it checks that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. The data registers have no reset, so ``m_axis_tdata`` is unknown in the first cycle out of reset, and the run fails if it is not, because it would then not have started from unknown values.
 
-The runs below were made on a shared 8-core machine with at most four threads each, all of them on the RTL as it ships. The routed rows are from the layout of the results above. The other rows were run on commit 2c87a7f, the commit of the release layout, in its clone right after its ``make pnr``, and the gate-level runs took the netlist that this ``make pnr`` synthesized.
+The runs below were made on a shared 8-core machine with at most four threads each, all of them on the RTL as it ships. The rows of the shipped size were run on commit 2c87a7f, the commit of the release layout, in its clone right after its ``make pnr``. The rows of Z = 32, P = 8 were run on commit 3f16e55 right after the ``make pnr`` of the results above, on the netlist that it synthesized and on its routed netlist.
 
 =======================================  ============================  ==============================  ===============  =====================
 run                                      netlist                       result                          run time         make target
@@ -275,25 +283,27 @@ run                                      netlist                       result   
 synthesis of the shipped size            Z = 304, P = 16               1,078,413 cells                 388 s of CPU     ``make equiv``
 equivalence against the RTL reading      Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  696 s, 9.8 GB    ``make equiv``
 equivalence against the word-level view  Z = 304, P = 16, synthesized  equivalent, 267 macros at pins  598 s, 9.5 GB    ``make equiv``
-equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   742 s, 8.7 GB    ``make equiv-routed``
-equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   1,729 s, 9.1 GB  ``make equiv-routed``
-synthesis of Z = 32, P = 8               Z = 32, P = 8                 440,508 cells                   about 200 s      ``make pnr``
-top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    34 s             ``make gls``
+synthesis of Z = 32, P = 8               Z = 32, P = 8                 440,508 cells                   not recorded     ``make pnr``
+equivalence against the RTL reading      Z = 32, P = 8, routed         equivalent, 95 macros at pins   192 s, 9.3 GB    ``make equiv-routed``
+equivalence against the word-level view  Z = 32, P = 8, routed         equivalent, 95 macros at pins   225 s, 8.9 GB    ``make equiv-routed``
+top-level test ``mixed``, seed 15        Z = 32, P = 8, synthesized    passed, 12 sectors bit-exact    19 s             ``make gls``
 control outputs from unknown values      Z = 32, P = 8, synthesized    passed, 1,550 cycles known      21 s             ``make gls``
+top-level test ``mixed``, seed 15        Z = 32, P = 8, routed         passed, 12 sectors bit-exact    17 s             ``make gls``
+control outputs from unknown values      Z = 32, P = 8, routed         passed, 1,550 cycles known      16 s             ``make gls``
 =======================================  ============================  ==============================  ===============  =====================
 
-The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 28 minutes from synthesis to the last verdict, on commit 2c87a7f of main, the commit of the clean layout. The ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the run from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. ``make gls`` found the netlist of ``make pnr`` up to date and ran it without synthesizing again, and the whole target took 55 s. The synthesis time is the run time of ``make pnr`` less that of its layout stages.
+The memory is the checker's peak. The shipped size was checked whole, not unit by unit, and ``make equiv`` took 28 minutes from synthesis to the last verdict, on commit 2c87a7f of main, the commit of the release layout. On both netlists of Z = 32, P = 8 the ``mixed`` run decoded 12 sectors in 28 iterations over 15,568 cycles. In the runs from unknown values every one of the 64 bits of ``m_axis_tdata`` was unknown in the first cycle out of reset, and each of the six control outputs was known in every one of the 1,550 cycles that followed. The same runs on the synthesized netlist of the release layout gave the same counts.
 
-The layout of the routed rows, whose every step estimates wires from the extraction rules, was made on commit 2ad8a41, and its routed netlist, the synthesis outputs beside it and its logs were copied into a clean checkout of commit 9c85663, whose decoder RTL and constraints are those of the release, where ``make equiv-routed`` ran. It took 41 minutes for both jobs, on a machine whose load average was mostly between 33 and 56. The routed netlist of the release layout had been proved equivalent in both jobs as well, in 224 s (8.7 GB) and 325 s (9.0 GB).
+The routed netlists of the two layouts before it were proved equivalent in both jobs as well: that of the release layout in 224 s (8.7 GB) and 325 s (9.0 GB), and that of commit 2ad8a41, copied into a clean checkout of commit 9c85663 with the same decoder RTL, in 742 s (8.7 GB) and 1,729 s (9.1 GB).
 
 While the flow was brought up, the synthesized netlist of Z = 32, P = 8 of the earlier RTL was also proved equal to it in both jobs (about ten minutes each), and ``make gls`` passed on that netlist as well.
 
 What was run
 ------------
 
-The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships, with the ports on a virtual clock. The fourth was stopped at clock tree synthesis, when the router reported that its flow variable for that clock had no effect, and the fifth during detailed routing. The layout figures are those of the third and fifth runs. Later, with the fixed port latency, one run stopped after clock tree synthesis to look at the tree, and two ran the whole flow, the attempts of the results table. The setup with the port clock following the tree was run again up to global routing to find its late pins. The routed design of the first attempt was also timed outside the flow with extracted wires, once as it was and once after a trial of the repair that the second attempt then ran inside the flow. The equivalence checks and gate-level runs are given in the section before this one. The routed netlist has not been simulated.
+The figures above come from seven ``make synth`` runs and five ``make pnr`` runs. The first synthesis and the first two layouts, the first without the hold margin, ran on the RTL before the repairs. The second synthesis ran on the repaired RTL with the counter sum described above, a third (not tabled) on the counter select, which missed by 388 ps, and a fourth on the counters one cycle behind the output. The fifth ran on the counters split into halves and the sixth on the RTL as it ships. A seventh run on the text as committed, in which only some declarations had moved, gave the same cells, registers, area, slacks and endpoints. The third layout ran on the RTL before the counters were split, and the fourth and fifth on the RTL as it ships. The fourth was stopped at clock tree synthesis and the fifth during detailed routing. The figures of the first layouts are those of the third run. Later one run stopped after clock tree synthesis to look at the tree, and two ran the whole flow, the attempts with the automatic macro placement. The routed design of the first attempt was also timed outside the flow with extracted wires, once as it was and once after a trial of the repair that the second attempt then ran inside the flow. The equivalence checks and gate-level runs are given in the section before this one.
 
-The layouts with placed macros came after these. The first floorplan was run through global placement on the netlist of the RTL before the write registers of brd_in were split, to check the macro positions, rows, taps and supply nets and to see where the cells went. Two ``make pnr`` runs followed in clean clones, both on RTL with the split write registers: the first attempt of the section on earlier attempts, stopped in detailed routing, and the clean layout of the results, whose floorplan had first been run through its floorplan stages on the netlist of that first attempt. The RTL of the clean run also holds a later change to ``brd_vnu_coef``. ``make gls`` and ``make equiv-routed`` ran in the clone of the clean layout.
+The layouts with placed macros came after these. The first floorplan was run through global placement on the netlist of the RTL before the write registers of brd_in were split, to check the macro positions, rows, taps and supply nets and to see where the cells went. Two ``make pnr`` runs followed in clean clones, both on RTL with the split write registers: the first attempt of the section on earlier attempts, stopped in detailed routing, and the release layout, whose floorplan had first been run through its floorplan stages on the netlist of that first attempt. The RTL of the release also holds a later change to ``brd_vnu_coef``. ``make gls`` and ``make equiv-routed`` ran in the clone of the release layout. With every step estimating wires from the extraction rules, ``make pnr`` ran once to the end on commit 2ad8a41, and the release setup ran once more up to global routing to trace its tree (see Clock tree). On commit 3f16e55, with the ports timed from the reference pin, ``make pnr`` ran once, and after it ``make pnr-report``, ``make equiv-routed`` and ``make gls`` on the synthesized and on the routed netlist, all in one build folder. Each passed at its first run. ``make pnr-signoff`` then ran the final report again on that layout with the sign-off hook of commit dceafd3, which checks every port.
 
 Detector
 --------
@@ -315,7 +325,7 @@ output     ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlas
            ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
 =========  ==========================================================================================
 
-The layout constraints (``syn/pnr/brd_det_top.sdc``) read this file and time the ports as the decoder's layout does, against a virtual clock (``clk_ports``) whose source latency is fixed at the insertion delay of our tree at WC. They also add the delays of ``rst_n`` into the two flops of the synchronizer. We set the latency to 420 ps before the first layout, by scaling the decoder's tree down to the smaller die and the smaller number of registers. Clock tree synthesis then estimated 402 to 411 ps at WC, and the routed tree came out at 348 to 387 ps (see below). An input therefore loses up to about 70 ps of its setup budget at WC against a latency that matched the tree, and an output needs that much more hold padding. The sign-off hook reads the latency back as in the decoder's layout, and every search used 420 ps.
+The layout constraints (``syn/pnr/brd_det_top.sdc``) read this file, time every port from the clock's arrival at the last flop of the reset synchronizer as the decoder's layout does (see Port timing), and add the delays of ``rst_n`` into the two flops of the synchronizer.
 
 Results
 ~~~~~~~
@@ -404,7 +414,7 @@ endpoint                                                        startpoint      
 ``gen_engine[1].u_engine.u_soft.sum_s7[108]``                   ``gen_engine[1].u_engine.u_soft.gain_shift_s6``  +194.3 ps   ``make det-synth``
 ==============================================================  ===============================================  ==========  ======================
 
-Synthesis names the gain stage of brd_det_soft (``gain_s5`` to ``part_s6``) as the worst path after its estimate of a layout's repair, with 11 ps to spare. That margin is thin, and the shipped size has not been laid out. At E = 2 synthesis gave a similar estimate (6 ps), and the routed layout has more than 600 ps to spare (see below).
+Synthesis names the gain stage of brd_det_soft (``gain_s5`` to ``part_s6``) as the worst path after its estimate of a layout's repair, with 11 ps to spare. That margin is thin, and the shipped size has not been laid out. At E = 2 synthesis gave a similar estimate (6 ps), and the routed layout has 686.1 ps to spare at WC (see below).
 
 Layout at E = 2
 ~~~~~~~~~~~~~~~
@@ -427,33 +437,39 @@ peak memory                                    0.75 GB         ``make det-synth-
 
 The eight macros are the two alpha buffers and the two output slots of each engine, and the sample slots are flops, as at the shipped size. The flow settings follow the decoder's layout where they apply: both corners at every stage, a halo of 2 um around the macros, hold repair aiming 20 ps past zero after clock tree synthesis and on the global routes, the repair on extracted wires after detailed routing, and the sign-off figures of ``syn/pnr/signoff_report.tcl``. The macros take 35% of the area, so the core is sized for 40% utilization and the cells are placed at a density of 0.60. That gives a die of 297.0 um square.
 
-The first attempt is clean, so no second attempt was made:
+The layout on commit 3f16e55 is clean. Its synthesis gave the cells, registers, area and slacks of the table above, and every net is routed, with no design-rule violation and no negative slack at either corner:
 
-==========================================  ===========================================  ==================
-figure                                      first attempt                                make target
-==========================================  ===========================================  ==================
-signal nets, open                           184,823, none open                           ``make det-pnr``
-router DRC violations, final check          0 and 0                                      ``make det-pnr``
-antenna violations, nets and pins           0 and 0                                      ``make det-pnr``
-ports without a min or max delay            0 of 383                                     ``make det-pnr``
-worst setup slack, WC                       +623.1 ps                                    ``make det-pnr``
-worst hold slack, WC                        +55.8 ps                                     ``make det-pnr``
-worst recovery and removal slack, WC        +1,158.9 ps and +202.3 ps                    ``make det-pnr``
-worst setup slack, BC                       +879.4 ps                                    ``make det-pnr``
-worst hold slack, BC                        +12.3 ps (``m_axis_tdata[20]``)              ``make det-pnr``
-worst recovery and removal slack, BC        +1,176.9 ps and +89.0 ps                     ``make det-pnr``
-port clock latency read back                420 ps at both corners, in both searches     ``make det-pnr``
-clock tree at WC, extracted                 348.1 to 387.4 ps, skew 39.3 ps              ``make det-pnr``
-clock tree at BC, extracted                 195.2 to 221.9 ps, skew 26.7 ps              ``make det-pnr``
-cell area and utilization                   36,140 um2, 42%                              ``make det-pnr``
-hold buffers inserted                       2,848                                        ``make det-pnr``
-run time of the layout stages               703 s                                        ``make det-pnr``
-peak memory of a layout stage               2.7 GB (detailed routing)                    ``make det-pnr``
-==========================================  ===========================================  ==================
+================================================  =====================================================  ========================
+figure                                            3f16e55                                                make target
+================================================  =====================================================  ========================
+signal nets, open                                 185,435, none open                                     ``make det-pnr``
+router DRC violations, final check                0 and 0                                                ``make det-pnr``
+antenna violations, nets and pins                 0 and 0                                                ``make det-pnr``
+ports without a min or max delay                  0 of 383                                               ``make det-pnr``
+worst setup slack, WC                             +686.1 ps (``u_soft.least_s4`` of engine 1)            ``make det-pnr``
+worst hold slack, WC                              +54.0 ps                                               ``make det-pnr``
+worst recovery and removal slack, WC              +1,063.5 ps and +132.6 ps                              ``make det-pnr``
+worst setup slack, BC                             +1,097.9 ps                                            ``make det-pnr``
+worst hold slack, BC                              +14.3 ps (``wd_in[35]`` of an output-slot macro)       ``make det-pnr``
+worst recovery and removal slack, BC              +1,387.8 ps and +84.4 ps                               ``make det-pnr``
+reference pin arrival, WC                         251.8 to 273.1 ps                                      ``make det-pnr``
+reference pin arrival, BC                         146.2 to 158.7 ps                                      ``make det-pnr``
+port latency, WC, max and min search              inputs 273.1 and 251.8 ps, outputs 251.8 and 273.1 ps  ``make det-pnr-signoff``
+port latency, BC, max and min search              inputs 158.7 and 146.2 ps, outputs 146.2 and 158.7 ps  ``make det-pnr-signoff``
+ports from another pin, and ports without a path  0, and 4 of 383, at both corners                       ``make det-pnr-signoff``
+clock tree at WC, extracted                       240.7 to 278.1 ps, skew 37.4 ps                        ``make det-pnr``
+clock tree at BC, extracted                       140.5 to 171.0 ps, skew 30.4 ps                        ``make det-pnr``
+cell area and utilization                         36,093 um2, 42%                                        ``make det-pnr``
+hold buffers inserted                             1,195                                                  ``make det-pnr``
+run time of the layout stages                     550 s                                                  ``make det-pnr``
+peak memory of a layout stage                     2.6 GB (detailed routing)                              ``make det-pnr``
+================================================  =====================================================  ========================
 
-The slacks are those of the final report, on extracted wires. The hold buffers were inserted at four points: 9 in the floorplan's repair, 2,635 after clock tree synthesis, 127 on the global routes and 77 in the repair after detailed routing. The flow's stages took 703 s, and the layout step of ``make det-pnr`` took 807 s of wall time with four threads, on a shared 8-core machine while the decoder's layout ran beside it. Clock tree synthesis built a tree of 8 levels and 713 buffers for 27,355 sinks.
+The slacks are those of the final report, on extracted wires. The hold buffers were inserted at two points: 920 after clock tree synthesis and 275 on the global routes. The layout step of ``make det-pnr`` took 631 s of wall time with two threads, on a shared 8-core machine. ``make det-pnr-signoff`` later ran the final report again on the same layout, with the hook that checks every port, and gave the same slacks, arrivals and latencies.
 
-The worst setup endpoints at WC are the first stage of brd_det_soft (``alpha_difference_s1`` of engine 1) and stages 1 and 3 of the forward units' branch metrics, all in the engines and all with more than 600 ps to spare. Synthesis had estimated 6 ps after a layout's repair, on a path from stage 4 to stage 5 of brd_det_soft, so that estimate is cautious for this block. The tightest hold at BC is on the output data, which must not reach the port before 440 ps (the port latency plus 20 ps) while our registers launch at about 200 ps there, so those paths carry the hold padding that the fixed latency costs. The tightest hold inside the block is at the write-data pins of the output-slot macros at BC (+20.2 ps), and the tightest removal is at the path metrics of the backward units (+89.0 ps at BC).
+The worst setup endpoint at WC is in stage 4 of brd_det_soft. Synthesis had estimated 6 ps after a layout's repair, on the path from stage 4 to stage 5 of brd_det_soft (``least_s4`` to ``deviation_s5``), so that estimate is cautious for this block. The tightest hold at BC is at the write-data pins of an output-slot macro, and the tightest removal at both corners is at the first flop of the reset synchronizer.
+
+The first layout of the detector, on the same RTL, was clean as well, with setup +623.1 ps at WC, hold +12.3 ps at BC, 36,140 um2 at 42%, 2,848 hold buffers and 703 s of layout stages in at most 2.7 GB. Its clock tree synthesis built a tree of 8 levels and 713 buffers for 27,355 sinks.
 
 Equivalence checks and netlist runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -467,7 +483,7 @@ The detector's netlists are checked in the same two jobs as the decoder's, again
 
 We tried the last bench on a copy of the synthesized netlist at E = 2 in which the flop of ``m_axis_tlast`` at the head of the output queue had lost its reset. It failed as it should, with ``m_axis_tlast`` unknown in 408 cycles.
 
-The runs below were made on a shared 8-core machine with at most four threads each, on the RTL as it ships. The memory is the checker's peak.
+The runs below were made on a shared 8-core machine with at most four threads each, on the RTL as it ships. The memory is the checker's peak, which the routed runs did not record. The routed rows come from the layout on commit 3f16e55.
 
 =======================================  ==================  =============================  =============  =========================
 run                                      netlist             result                         run time       make target
@@ -475,21 +491,21 @@ run                                      netlist             result             
 synthesis of the shipped build           E = 8               582,554 cells                  84 s           ``make det-equiv``
 equivalence against the RTL reading      E = 8, synthesized  equivalent, 32 macros at pins  521 s, 9.4 GB  ``make det-equiv``
 equivalence against the word-level view  E = 8, synthesized  equivalent, 32 macros at pins  342 s, 9.8 GB  ``make det-equiv``
-equivalence against the RTL reading      E = 2, routed       equivalent, 8 macros at pins   196 s, 3.4 GB  ``make det-equiv-routed``
-equivalence against the word-level view  E = 2, routed       equivalent, 8 macros at pins   374 s, 4.3 GB  ``make det-equiv-routed``
-top-level test ``random``, seed 1        E = 2, routed       passed, 3 sectors bit-exact    54 s           ``make det-gls``
-top-level test ``framing``, seed 2       E = 2, routed       passed, 13 sectors bit-exact   89 s           ``make det-gls``
-control outputs from unknown values      E = 2, routed       passed, 673 cycles known       16 s           ``make det-gls``
+equivalence against the RTL reading      E = 2, routed       equivalent, 8 macros at pins   155 s          ``make det-equiv-routed``
+equivalence against the word-level view  E = 2, routed       equivalent, 8 macros at pins   307 s          ``make det-equiv-routed``
+top-level test ``random``, seed 1        E = 2, routed       passed, 3 sectors bit-exact    20 s           ``make det-gls``
+top-level test ``framing``, seed 2       E = 2, routed       passed, 13 sectors bit-exact   33 s           ``make det-gls``
+control outputs from unknown values      E = 2, routed       passed, 673 cycles known       6 s            ``make det-gls``
 =======================================  ==================  =============================  =============  =========================
 
-The ``random`` run gave 13,680 output beats in 64,277 cycles and the ``framing`` run 24,500 beats in 115,149 cycles. In the run from unknown values all 188 symbol bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, each of the six control outputs was known in every one of the 673 cycles that followed, and all 77 output beats held known symbols. Before the layout, the synthesized netlist at E = 2 passed the same three runs (``make det-gls DET_GLS_NETLIST=build/det_pnr/syn/out/net.v``).
+The ``random`` run gave 13,680 output beats in 64,277 cycles and the ``framing`` run 24,500 beats in 115,149 cycles. In the run from unknown values all 188 symbol bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, each of the six control outputs was known in every one of the 673 cycles that followed, and all 77 output beats held known symbols. The cover points of the engines' slots read internal signals of brd_det_top (``in_engine_open`` and the engines' slot reads), which the flat netlist does not have, so the gate-level file list defines ``BRD_DET_GATE_LEVEL`` and the testbench leaves those points out. The first layout's routed netlist and, before it, the synthesized netlist at E = 2 passed the same three runs with the same counts (``make det-gls DET_GLS_NETLIST=build/det_pnr/syn/out/net.v``).
 
 What was run on the detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Ten synthesis runs were made. The first, on the RTL before the engine change, stopped on the sample-slot array, and every later run has the slots split. Of the nine that finished, four are in the table. Four more gave the same netlist as a run of the table: the first run and the run after the brd_det_bmu repairs were repeated with a longer list of endpoints, and the RTL as it ships was run once more with that list and once after its text was formatted. The last one was the first attempt at stage 3, which gave the -90.5 ps above. The run on the engine at W + A cycles a window was made on a copy of the engine files that is identical to the engine as committed. ``make det-lint`` and ``make det-elab`` passed on the RTL after the brd_det_bmu repairs and on the RTL as it ships. On both, the simulator ran the shipped-configuration lines and the smaller configurations (sample widths 6 and 7 among them) of the detector's top-level test list and every engine line of its unit list. All passed, except four engine lines on the RTL before the engine change, which failed on their throughput target (227.5 cycles a window against 224) with or without these repairs. On the RTL as it ships the chained bench into the decoder passed, and so did the first engine line in the Verilator build of the engine bench. The other Verilator lines were not run.
 
-For the layout, ``make det-synth-pnr`` ran once before the first layout and ``make det-pnr`` once. That attempt was clean, so no second attempt was made, and ``make det-pnr-report`` read its figures again after the area and the hold buffers were added to it. ``make det-gls`` ran on the synthesized netlist at E = 2 and then on the routed netlist, and ``make det-equiv-routed`` ran once, on the routed netlist. The first ``make det-equiv`` was stopped in its first job, when the machine ran short of memory beside the decoder's layout. The second passed its first job and was stopped in the second for the same reason. That job was then run again alone on the same netlist (``make -o det-synth det-equiv EQUIV_JOBS=words``), which gave the verdict in the table. On the RTL, the top-level testbench at E = 2 (``dv/det/cfg/s8_w192_e2.f``) passed ``random`` (seed 1) and ``framing`` (seed 2) in the simulator. That configuration is not in the test list. The shipped size (E = 8) has not been laid out or run as a netlist.
+For the first layout, ``make det-synth-pnr`` ran once before it and ``make det-pnr`` once. That attempt was clean, so no second attempt was made, and ``make det-pnr-report`` read its figures again after the area and the hold buffers were added to it. ``make det-gls`` ran on the synthesized netlist at E = 2 and then on the routed netlist, and ``make det-equiv-routed`` ran once, on the routed netlist. On commit 3f16e55, with the ports timed from the reference pin, ``make det-pnr``, ``make det-pnr-report`` and ``make det-equiv-routed`` ran once each and passed. ``make det-gls`` failed there, because its ``random`` and ``framing`` runs did not build with the slot covers, and passed on the same netlist with the testbench of commit 8d7d24c, which leaves those covers out of netlist runs. ``make det-pnr-signoff`` then ran the final report again on that layout with the sign-off hook of commit dceafd3, which checks every port. The first ``make det-equiv`` was stopped in its first job, when the machine ran short of memory beside the decoder's layout. The second passed its first job and was stopped in the second for the same reason. That job was then run again alone on the same netlist (``make -o det-synth det-equiv EQUIV_JOBS=words``), which gave the verdict in the table. On the RTL, the top-level testbench at E = 2 (``dv/det/cfg/s8_w192_e2.f``) passed ``random`` (seed 1) and ``framing`` (seed 2) in the simulator. That configuration is not in the test list. The shipped size (E = 8) has not been laid out or run as a netlist.
 
 Equalizer
 ---------
@@ -501,7 +517,7 @@ Constraints
 
 ``syn/brd_eq_top.sdc`` is the detector's file with the equalizer's name, so its ports get the budgets of the constraints table above: a 2,083 ps clock, 625 ps of maximum delay and 50 ps (inputs) or -20 ps (outputs) of minimum delay on every data port, a ``BUFx2_ASAP7_75t_R`` driving each timed input and 2 fF on each output. ``rst_n`` is left untimed in synthesis because it feeds only ``brd_rst_sync``. There are no false paths and no multicycle paths.
 
-The layout constraints (``syn/pnr/brd_eq_top.sdc``) read this file and time every port against the virtual clock ``clk_ports``, as the detector's layout does, with ``rst_n`` timed into the synchronizer. We kept the detector's port latency of 420 ps, because the equalizer's layout build has about as many registers as the detector's, and the sign-off hook reads it back.
+The layout constraints (``syn/pnr/brd_eq_top.sdc``) read this file and time every port from the reference pin, as the decoder's and the detector's layouts do, with ``rst_n`` timed into the synchronizer.
 
 Results at the shipped size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,7 +593,7 @@ Each FIR path leaves a coefficient bit that drives 25 loads and runs through the
 
 Commit 2bc20cd changes only the read-back path of the sector output and leaves stage 2 of the FIR as it was, but synthesis of it misses 480 MHz before repair by 31.5 ps (-181.0 ps in all), on the same kind of path. The five worst endpoints are ``product_s2`` bits 678, 1478, 278, 1278 and 1078, at -31.5 to -22.8 ps, all from ``u_core.u_fir.coef_q[31]``. Synthesis estimates +79 ps after a layout's repair. So stage 2 of the FIR sits within about 30 ps of the clock, and the sizing of an unrelated change moves it across. The miss before repair stands on that commit, and the path needs a change of the RTL to keep a margin.
 
-Commit b62bba3 gives the FIR radix-4 coefficient digits, registered in stage 1, and repairs paths of the timing loop, the timing detector, the LMS and the registers. It meets 480 MHz before repair with 79.1 ps to spare and no negative slack. The worst endpoints are still ``product_s2`` bits of the FIR (118, 1518 and 518 at +79.1 to +81.7 ps), now from the digit register ``digit_s1[79]``. Synthesis estimates +43 ps after a layout's repair, on the path from ``forced_s4`` to ``bits_s5`` of the timing detector. Commit 81cb801 sets the LMS head checks a cycle ahead and meets 480 MHz before repair with 91.5 ps to spare, again at ``product_s2`` of the FIR, but synthesis estimates only +18 ps after a layout's repair, from ``forced_s4`` to ``carried_q`` of the timing detector. Its synthesized netlist was proved equivalent in both jobs of ``make eq-equiv`` (153 s and 251 s, at most 6.1 GB), but that commit has not been laid out, so its layout, routed equivalence and netlist runs are still to be made.
+Commit b62bba3 gives the FIR radix-4 coefficient digits, registered in stage 1, and repairs paths of the timing loop, the timing detector, the LMS and the registers. It meets 480 MHz before repair with 79.1 ps to spare and no negative slack. The worst endpoints are still ``product_s2`` bits of the FIR (118, 1518 and 518 at +79.1 to +81.7 ps), now from the digit register ``digit_s1[79]``. Synthesis estimates +43 ps after a layout's repair, on the path from ``forced_s4`` to ``bits_s5`` of the timing detector. Commit 81cb801 sets the LMS head checks a cycle ahead and meets 480 MHz before repair with 91.5 ps to spare, again at ``product_s2`` of the FIR, but synthesis estimates only +18 ps after a layout's repair, from ``forced_s4`` to ``carried_q`` of the timing detector. Its synthesized netlist was proved equivalent in both jobs of ``make eq-equiv`` (153 s and 251 s, at most 6.1 GB), and its layout, routed equivalence and netlist runs were made on commit 3f16e55, which has the same RTL (see below).
 
 Layout at the smallest tested configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,7 +602,37 @@ At the shipped size the equalizer has about 209,000 cells, and even the smallest
 
 The block has no macros, so the core is sized for 50% utilization and the cells are placed at a density of 0.62. Both corners are used at every stage, and hold repair aims 20 ps past zero, as in the detector's layout.
 
-Synthesis of that configuration (``make eq-synth-pnr``) on commit 9c85663 gave 162,176 cells, 35,806 registers and 24,436 um2, with +37.1 ps before repair (``low_product_s4`` of the timing detector, from ``item_s3b``) and an estimate of +47 ps after a layout's repair. On commit 2bc20cd it gave 162,168 cells, 35,629 registers and 24,369 um2, with -4.7 ps before repair (-9.5 ps in all, on two LMS accumulator bits, ``acc_q[46]`` and ``acc_q[94]`` from ``acc_q[24]``) and an estimate of +37 ps. On commit b62bba3 it gave 170,790 cells, 36,491 registers and 25,376 um2, with -39.8 ps before repair (-70.9 ps in all, on ``read_bounds`` of the NCO from ``loop_read``) and an estimate of +17 ps. The layouts of the three netlists are clean:
+Synthesis of that configuration (``make eq-synth-pnr``) on commit 9c85663 gave 162,176 cells, 35,806 registers and 24,436 um2, with +37.1 ps before repair (``low_product_s4`` of the timing detector, from ``item_s3b``) and an estimate of +47 ps after a layout's repair. On commit 2bc20cd it gave 162,168 cells, 35,629 registers and 24,369 um2, with -4.7 ps before repair (-9.5 ps in all, on two LMS accumulator bits, ``acc_q[46]`` and ``acc_q[94]`` from ``acc_q[24]``) and an estimate of +37 ps. On commit b62bba3 it gave 170,790 cells, 36,491 registers and 25,376 um2, with -39.8 ps before repair (-70.9 ps in all, on ``read_bounds`` of the NCO from ``loop_read``) and an estimate of +17 ps. In ``make eq-pnr`` on commit 3f16e55, whose RTL is that of commit 81cb801, it gave 170,504 cells, 36,493 registers and 25,382 um2, with +21.8 ps before repair and an estimate of +45 ps after a layout's repair, on the NCO's path from ``fifo_head`` to ``window_beats``. The layout of that netlist is clean:
+
+================================================  =====================================================  =======================
+figure                                            3f16e55                                                make target
+================================================  =====================================================  =======================
+signal nets, open                                 194,995, none open                                     ``make eq-pnr``
+router DRC violations, final check                0 and 0                                                ``make eq-pnr``
+antenna violations, nets and pins                 0 and 0                                                ``make eq-pnr``
+ports without a min or max delay                  0 of 223                                               ``make eq-pnr``
+worst setup slack, WC                             +391.0 ps (``u_nco.loop_period``)                      ``make eq-pnr``
+worst hold slack, WC                              +52.7 ps                                               ``make eq-pnr``
+worst recovery and removal slack, WC              +1,345.9 ps and +102.5 ps                              ``make eq-pnr``
+worst setup slack, BC                             +1,062.2 ps                                            ``make eq-pnr``
+worst hold slack, BC                              +22.2 ps (``u_core.u_ted.item_s3b``)                   ``make eq-pnr``
+worst recovery and removal slack, BC              +1,400.6 ps and +70.0 ps                               ``make eq-pnr``
+reference pin arrival, WC                         269.7 to 292.9 ps                                      ``make eq-pnr``
+reference pin arrival, BC                         159.3 to 173.0 ps                                      ``make eq-pnr``
+port latency, WC, max and min search              inputs 292.9 and 269.7 ps, outputs 269.7 and 292.9 ps  ``make eq-pnr-signoff``
+port latency, BC, max and min search              inputs 173.0 and 159.3 ps, outputs 159.3 and 173.0 ps  ``make eq-pnr-signoff``
+ports from another pin, and ports without a path  0, and 3 of 223, at both corners                       ``make eq-pnr-signoff``
+clock tree at WC, extracted                       263.7 to 300.9 ps, skew 37.1 ps                        ``make eq-pnr``
+clock tree at BC, extracted                       152.4 to 179.6 ps, skew 27.2 ps                        ``make eq-pnr``
+cell area and utilization                         26,392 um2, 52%                                        ``make eq-pnr``
+hold buffers inserted                             10                                                     ``make eq-pnr``
+run time of the layout stages                     501 s                                                  ``make eq-pnr``
+peak memory of a layout stage                     2.5 GB (detailed routing)                              ``make eq-pnr``
+================================================  =====================================================  =======================
+
+The slacks are those of the final report, on extracted wires. The worst removal at both corners is at the first flop of the reset synchronizer (``rst_n_meta_q``). All 10 hold buffers were inserted on the global routes. The layout step of ``make eq-pnr`` took 578 s of wall time with two threads, on a shared 8-core machine. ``make eq-pnr-signoff`` later ran the final report again on the same layout, with the hook that checks every port, and gave the same slacks, arrivals and latencies.
+
+The layouts of the three netlists before it, on the RTL before the LMS change of commit 81cb801, were clean:
 
 ======================================  ========================================  ========================================  ========================================  ================
 figure                                  9c85663                                   2bc20cd                                   b62bba3                                   make target
@@ -601,7 +647,6 @@ worst recovery and removal slack, WC    +1,253.6 ps and +134.3 ps               
 worst setup slack, BC                   +739.7 ps                                 +776.7 ps                                 +862.1 ps                                 ``make eq-pnr``
 worst hold slack, BC                    +23.2 ps (``u_interp.interp_fir_beat``)   +20.0 ps (``apb_prdata[16]``)             +24.5 ps (``first_difference_s4``)        ``make eq-pnr``
 worst recovery and removal slack, BC    +1,175.3 ps and +65.5 ps                  +1,177.0 ps and +136.3 ps                 +1,166.3 ps and +40.2 ps                  ``make eq-pnr``
-port clock latency read back            420 ps, both corners and searches         420 ps, both corners and searches         420 ps, both corners and searches         ``make eq-pnr``
 clock tree at WC, extracted             339.7 to 376.1 ps, skew 36.4 ps           361.9 to 390.2 ps, skew 28.3 ps           357.9 to 390.7 ps, skew 32.8 ps           ``make eq-pnr``
 clock tree at BC, extracted             184.0 to 216.8 ps, skew 32.8 ps           197.2 to 221.3 ps, skew 24.1 ps           194.2 to 220.6 ps, skew 26.4 ps           ``make eq-pnr``
 cell area and utilization               25,586 um2, 52%                           25,555 um2, 52%                           26,413 um2, 52%                           ``make eq-pnr``
@@ -610,7 +655,7 @@ run time of the layout stages           2,194 s                                 
 peak memory of a layout stage           2.4 GB (detailed routing)                 2.4 GB (detailed routing)                 2.5 GB (detailed routing)                 ``make eq-pnr``
 ======================================  ========================================  ========================================  ========================================  ================
 
-The slacks are those of the final report, on extracted wires. On commit 9c85663 the hold buffers were inserted at four points: 9 in the floorplan's repair, 969 after clock tree synthesis, 63 on the global routes and 34 in the repair after detailed routing (10, 957, 85 and 13 on commit 2bc20cd, and 9, 966, 81 and 41 on commit b62bba3). The layout step of ``make eq-pnr`` took 2,447 s, 2,170 s and 1,023 s of wall time with three threads, on a shared 8-core machine whose load average was mostly between 33 and 56, so the run times say little about the block. The tree's insertion delay at WC came out 30 to 80 ps below the port latency of 420 ps, so the ports lose that much of their budget, as in the detector's layout. The tightest hold of commit 2bc20cd is an output port at BC, which the repair brings to its margin of 20 ps.
+On commit 9c85663 the hold buffers were inserted at four points: 9 in the floorplan's repair, 969 after clock tree synthesis, 63 on the global routes and 34 in the repair after detailed routing (10, 957, 85 and 13 on commit 2bc20cd, and 9, 966, 81 and 41 on commit b62bba3). The layout step of ``make eq-pnr`` took 2,447 s, 2,170 s and 1,023 s of wall time with three threads, on a shared 8-core machine whose load average was mostly between 33 and 56, so the run times say little about the block.
 
 The layout of commit 7efded6, before the coefficient change, was clean as well, with setup +359.6 ps at WC, hold +25.0 ps at BC, 25,589 um2 at 52%, 1,070 hold buffers and 933 s of layout stages in at most 2.5 GB. An attempt before that, on an earlier state of the RTL with only the first FIR change and with changes of other units in progress, was also clean (+121.8 ps of setup at WC, +25.4 ps of hold at BC, 1,150 hold buffers). Its netlist predates the reset values that the testbench now expects, so its ``random`` run gave a sync miss for every read and failed, while its run from unknown values passed.
 
@@ -624,21 +669,21 @@ The equalizer's netlists are checked in the two jobs of the decoder's, against t
 * ``random`` (seed 21) of the equalizer's top-level testbench at the layout's configuration, with every output beat, tlast and tuser compared bit for bit with the C model.
 * ``dv/eq/gls/brd_eq_gls_x_tb.sv``, which holds ``rst_n`` low from time 0 with every input known, writes LMS and reads ID in the first cycles out of reset, and streams one read of 20 beats of random samples with the output always ready. The read ends before its sync window, so it gives one sector of one beat and a SYNC_MISS_COUNT of 1, which the bench reads back with LMS. In every cycle after the synchronizer releases it checks that ``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready`` and ``apb_pslverr`` are known, and in reset that ``s_axis_tready``, ``m_axis_tvalid`` and ``apb_pready`` are low. ``m_axis_tlast`` and ``m_axis_tuser`` come from the head of the output queue, which has no reset, so they are checked with ``m_axis_tvalid`` high, like the samples. The samples of ``m_axis_tdata`` must be unknown in the first cycle out of reset, or the run did not start from unknown values.
 
-The runs below were made on commits 9c85663, 2bc20cd and b62bba3, each in a clean checkout of its commit, on a shared 8-core machine with at most three threads each. Every run passed on all three commits. The memory is the checker's peak.
+The runs below were made on commits 9c85663, 2bc20cd and b62bba3, each in a clean checkout of its commit, and on commit 3f16e55 in a build folder of its own, on a shared 8-core machine with at most three threads each (four for the checker on commit 3f16e55). Every run that was made passed. The memory is the checker's peak, which the runs on commit 3f16e55 did not record. On that commit only the routed netlist was checked and run. Its RTL is that of commit 81cb801, whose shipped build ``make eq-equiv`` proved equivalent (see above).
 
-=======================================  ==============================  ==========================  ===============  ===============  ===============  ========================
-run                                      netlist                         result                      9c85663          2bc20cd          b62bba3          make target
-=======================================  ==============================  ==========================  ===============  ===============  ===============  ========================
-synthesis of the shipped build           shipped                         cells, CPU time             209,101, 80 s    208,412, 76 s    218,559, 79 s    ``make eq-equiv``
-equivalence against the RTL reading      shipped, synthesized            equivalent                  449 s, 5.4 GB    258 s, 5.1 GB    194 s, 5.1 GB    ``make eq-equiv``
-equivalence against the word-level view  shipped, synthesized            equivalent                  1,060 s, 5.8 GB  315 s, 6.0 GB    485 s, 6.1 GB    ``make eq-equiv``
-equivalence against the RTL reading      smallest configuration, routed  equivalent                  611 s, 4.2 GB    175 s, 4.2 GB    158 s, 4.4 GB    ``make eq-equiv-routed``
-equivalence against the word-level view  smallest configuration, routed  equivalent                  1,268 s, 5.0 GB  319 s, 4.8 GB    301 s, 5.2 GB    ``make eq-equiv-routed``
-top-level test ``random``, seed 21       smallest configuration, routed  passed, 12 reads bit-exact  27 s             11 s             31 s             ``make eq-gls``
-control outputs from unknown values      smallest configuration, routed  passed, 75 cycles known     14 s             7 s              16 s             ``make eq-gls``
-=======================================  ==============================  ==========================  ===============  ===============  ===============  ========================
+=======================================  ==============================  ==========================  ===============  ===============  ===============  ===============  ========================
+run                                      netlist                         result                      9c85663          2bc20cd          b62bba3          3f16e55          make target
+=======================================  ==============================  ==========================  ===============  ===============  ===============  ===============  ========================
+synthesis of the shipped build           shipped                         cells, CPU time             209,101, 80 s    208,412, 76 s    218,559, 79 s    not run          ``make eq-equiv``
+equivalence against the RTL reading      shipped, synthesized            equivalent                  449 s, 5.4 GB    258 s, 5.1 GB    194 s, 5.1 GB    not run          ``make eq-equiv``
+equivalence against the word-level view  shipped, synthesized            equivalent                  1,060 s, 5.8 GB  315 s, 6.0 GB    485 s, 6.1 GB    not run          ``make eq-equiv``
+equivalence against the RTL reading      smallest configuration, routed  equivalent                  611 s, 4.2 GB    175 s, 4.2 GB    158 s, 4.4 GB    112 s            ``make eq-equiv-routed``
+equivalence against the word-level view  smallest configuration, routed  equivalent                  1,268 s, 5.0 GB  319 s, 4.8 GB    301 s, 5.2 GB    230 s            ``make eq-equiv-routed``
+top-level test ``random``, seed 21       smallest configuration, routed  passed, 12 reads bit-exact  27 s             11 s             31 s             16 s             ``make eq-gls``
+control outputs from unknown values      smallest configuration, routed  passed, 75 cycles known     14 s             7 s              16 s             13 s             ``make eq-gls``
+=======================================  ==============================  ==========================  ===============  ===============  ===============  ===============  ========================
 
-The ``random`` run gave 353 output beats for 3,423 input beats, in 4,484 cycles on commit 9c85663 and in 4,481 on commits 2bc20cd and b62bba3, whose sector output no longer waits for the read-back set. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The same runs on commit 7efded6 and its layout gave the same verdicts and counts, with the checker's jobs taking 89 to 432 s each. The jobs on commit 9c85663 took up to three times as long, on a machine whose load average was mostly between 33 and 56 through them, and those on commits 2bc20cd and b62bba3 ran at a load between 15 and 35. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
+The ``random`` run gave 353 output beats for 3,423 input beats, in 4,484 cycles on commit 9c85663 and in 4,481 on commits 2bc20cd, b62bba3 and 3f16e55, whose sector output no longer waits for the read-back set. In the run from unknown values all 48 sample bits of ``m_axis_tdata`` were unknown in the first cycle out of reset, the four control outputs were known in each of the 75 cycles that followed, and the one output beat held known samples and the read's tag. The same runs on commit 7efded6 and its layout gave the same verdicts and counts, with the checker's jobs taking 89 to 432 s each. The jobs on commit 9c85663 took up to three times as long, on a machine whose load average was mostly between 33 and 56 through them, and those on commits 2bc20cd and b62bba3 ran at a load between 15 and 35. The netlist of the smallest configuration has not been run before the layout, and the shipped size has not been laid out or run as a netlist.
 
 What was run on the equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -647,4 +692,4 @@ Fifteen synthesis runs of the shipped build were made. Two stopped on the output
 
 The repairs were tested on a copy of commit 15fe178 with them and without them, so that changes of other units in progress could not mix in. With them, every line of the unit list for brd_eq_core passed (nine lines at five configurations). The six brd_eq_nco lines printed their own pass line and no error, but make counts them as failed because that bench did not yet print ``TEST PASSED``. Of the random lines of the top-level list, those at the shipped configuration (seed 1) and at seeds 51 and 61 passed. Seeds 21, 31 and 41 failed on an error of the output checkers in reset or on a protocol error, and they failed in the same cycle with the same counts on commit 15fe178 without the repairs, so those failures are not ours. On commit 7efded6 the random lines at seeds 1 and 21 passed. The core bench at seed 1 failed there on the reset coefficients, because the bench already expected the reset set that the LMS took only in the next commit. An earlier version of the NCO change computed the clamp with a conditional expression whose unsized zero made the shift unsigned, and the top-level test caught it with output mismatches in the first sector.
 
-For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and the same four ran once each again on commit 2bc20cd, after the change of the sector output, and on commit b62bba3, after its timing repairs. On commit 81cb801 only ``make eq-equiv`` ran, which passed. Each layout check passed at its first run, so no setting or constraint was changed. The miss of synthesis on commit 2bc20cd lies in the RTL, which commit b62bba3 changed. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
+For the layout, ``make eq-synth-pnr`` ran once alone and once in each run of ``make eq-pnr``. Before the runs on commits 9c85663 and 2bc20cd, ``make eq-pnr`` ran to the end twice, on commit 7efded6 and the attempt before it, and was stopped twice in placement, once on a copy with the NCO error just named and once on a copy of a commit that was no longer the head of the branch. ``make eq-gls`` ran on the routed netlist of each of those, and ``make eq-equiv`` and ``make eq-equiv-routed`` ran once each, on commit 7efded6 and its layout. On commit 9c85663, after the coefficient change, ``make eq-equiv``, ``make eq-pnr``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and the same four ran once each again on commit 2bc20cd, after the change of the sector output, and on commit b62bba3, after its timing repairs. On commit 81cb801 only ``make eq-equiv`` ran, which passed. Each of those layout checks passed at its first run, and no setting or constraint was changed for them. On commit 3f16e55, with the ports timed from the reference pin, ``make eq-pnr``, ``make eq-pnr-report``, ``make eq-equiv-routed`` and ``make eq-gls`` ran once each, and each passed at its first run. ``make eq-pnr-signoff`` then ran the final report again on that layout with the sign-off hook of commit dceafd3, which checks every port. The miss of synthesis on commit 2bc20cd lies in the RTL, which commit b62bba3 changed. Before the netlist runs, ``dv/eq/gls/brd_eq_gls_x_tb.sv`` was run on the RTL of the smallest configuration in the simulator and passed. Its first version also checked ``m_axis_tlast`` and ``m_axis_tuser`` in every cycle, and failed on the RTL because the queue head that drives them has no reset. The bench now checks them with ``m_axis_tvalid`` high only.
