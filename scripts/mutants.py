@@ -152,8 +152,12 @@ def build_dir():
     return os.environ.get("BUILD_DIR") or "build"
 
 
+# A --table option replaces the table of the chosen design, for trying rows on a copy
+TABLE_OVERRIDE = {}
+
+
 def table_of(design):
-    return {"det": DET_TABLE, "eq": EQ_TABLE}.get(design, TABLE)
+    return TABLE_OVERRIDE.get(design) or {"det": DET_TABLE, "eq": EQ_TABLE}.get(design, TABLE)
 
 
 def read_table(design="decoder"):
@@ -332,21 +336,40 @@ def prove_det(row, name, target, timeout, design="det"):
     return f"PASS {name}: proved equivalent to {top} in {time.time() - started:.0f} s"
 
 
-def prove_det_formal(row, name, target, timeout):
-    """Prove the mutated module equal to the original in a miter, by k-induction from reset."""
+def formal_engine(row):
+    """The SymbiYosys engine line of a formal row: its plusargs column, or k-induction by default."""
+    engine = row["plusargs"].strip()
+    return "smtbmc bitwuzla" if engine in ("", "-") else engine
+
+
+def prove_det_formal(row, name, target, timeout, design="det"):
+    """Prove the mutated module equal to the original in a miter, from reset.
+
+    The seed column gives the depth, the plusargs column the engine ('-' for
+    k-induction with smtbmc and bitwuzla)."""
     top = os.path.splitext(os.path.basename(row["file"]))[0]
     folder = os.path.join(target, "formal")
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(target, row["file"])) as handle:
         mutant = re.sub(rf"^module {top}$", f"module {top}_mutant", handle.read(), flags=re.M)
+    if f"module {top}_mutant" not in mutant:
+        return f"FAIL {name}: no line 'module {top}' to rename in the mutated copy"
     with open(os.path.join(folder, f"{top}_mutant.sv"), "w") as handle:
         handle.write(mutant)
-    sources = [os.path.join(rtl_folder(), "det", "brd_det_pkg.sv"),
-               os.path.join(rtl_folder(), os.path.relpath(row["file"], "rtl")),
-               os.path.join(folder, f"{top}_mutant.sv"), os.path.join(ROOT, row["list"])]
+    if design == "eq":
+        # Every file of the list but the top, since a unit may hold units of its own
+        with open(os.path.join(ROOT, "rtl", "eq", "brd_eq.f")) as handle:
+            listed = [line.split("//")[0].strip() for line in handle]
+        sources = [os.path.join(rtl_folder(), os.path.relpath(source, "rtl")) for source in listed
+                   if source and not source.endswith("brd_eq_top.sv")]
+    else:
+        sources = [os.path.join(rtl_folder(), "det", "brd_det_pkg.sv"),
+                   os.path.join(rtl_folder(), os.path.relpath(row["file"], "rtl"))]
+    sources += [os.path.join(folder, f"{top}_mutant.sv"), os.path.join(ROOT, row["list"])]
     miter = os.path.splitext(os.path.basename(row["list"]))[0]
     with open(os.path.join(folder, "proof.sby"), "w") as handle:
-        handle.write("[options]\nmode prove\ndepth {}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n".format(row["seed"]))
+        handle.write("[options]\nmode prove\ndepth {}\n\n[engines]\n{}\n\n[script]\n".format(
+            row["seed"], formal_engine(row)))
         handle.write("read_slang {} --top {}\n".format(" ".join(os.path.basename(path) for path in sources), miter))
         handle.write(f"prep -top {miter}\nflatten\nopt -full\n\n[files]\n")
         handle.write("\n".join(sources) + "\n")
@@ -362,7 +385,8 @@ def prove_det_formal(row, name, target, timeout):
         text = handle.read()
     if result.returncode != 0 or "DONE (PASS" not in text:
         return f"FAIL {name}: not proved equivalent, see {log}"
-    return f"PASS {name}: proved equivalent to {top} at depth {row['seed']} in {time.time() - started:.0f} s"
+    return f"PASS {name}: proved equivalent to {top} by {formal_engine(row)} at depth {row['seed']} " \
+        f"in {time.time() - started:.0f} s"
 
 
 def run_det(row, timeout, design="det"):
@@ -378,7 +402,7 @@ def run_det(row, timeout, design="det"):
     if row["bench"] == "equivalence":
         return prove_det(row, name, target, timeout, design)
     if row["bench"] == "formal":
-        return prove_det_formal(row, name, target, timeout)
+        return prove_det_formal(row, name, target, timeout, design)
     log = os.path.join(target, "run.log")
     started = time.time()
     try:
@@ -477,7 +501,10 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     for command_parser in (draw_parser, run_parser):
         command_parser.add_argument("--design", choices=("decoder", "det", "eq"), default="decoder")
+        command_parser.add_argument("--table", default="", help="a table to use instead of the design's own")
     args = parser.parse_args()
+    if args.table:
+        TABLE_OVERRIDE[args.design] = os.path.abspath(args.table)
     return draw(args) if args.command == "draw" else run(args)
 
 
