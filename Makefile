@@ -490,7 +490,10 @@ $(TEST_DIR)/%.res:
 STAGES := static checks,builds,unit tests,top tests,coverage,proofs,mutants
 
 # Stage times run from the first start to the last end of the stage's items,
-# so stages that overlap add up to more than the total
+# so stages that overlap add up to more than the total. The mutant counts add
+# one failure only when a row without a verdict has no failed item of its own
+# (their exit status 3 says that every such row has one), so that no row is
+# counted twice.
 summary:
 	passed=0; failed=0; known_passed=0; known_failed=0; \
 	declare -A stage_items stage_first stage_last stage_work stage_cpu; \
@@ -520,6 +523,15 @@ summary:
 	    tail -n 15 $(TEST_DIR)/$$id.log 2>/dev/null | sed 's/^/    /'; \
 	  fi; \
 	done; \
+	if compgen -G '$(ITEM_DIR)/4[0-2]-*mutant-*.item' > /dev/null || \
+	  compgen -G '$(ITEM_DIR)/39-*mutant-table.item' > /dev/null; then \
+	  python3 scripts/mutants.py counts --logs $(TEST_DIR); \
+	  counts_status=$$?; \
+	  if [ $$counts_status -ne 0 ] && [ $$counts_status -ne 3 ]; then \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL mutant counts (exit status $$counts_status), see the rows not run above"; \
+	  fi; \
+	fi; \
 	printf '%-14s %6s %8s %10s %10s\n' stage items wall "item time" CPU; \
 	IFS=, read -ra stages <<< "$(STAGES)"; \
 	for stage in "$${stages[@]}"; do \

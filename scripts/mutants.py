@@ -3,6 +3,7 @@
 
 draw: picks lines with shuf from a fixed seed and appends rows to the table.
 run:  applies each selected row to a copy of rtl/ and runs its test there.
+counts: the verdicts of every row of the three tables, from the item logs of make test or make ci.
 """
 import argparse
 import csv
@@ -429,7 +430,7 @@ def run_det(row, timeout, design="det"):
 def run_one(row, timeout):
     """Apply one row to a copy and run its test; the cycle watchdog counts, a time-out does not."""
     name = f"mutant {row['id']} ({row['unit']} {row['file']}:{row['line']})"
-    target = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
+    target = os.path.join(ROOT, build_dir(), "mutants", f"m{row['id']}")
     if not apply(row, target):
         return f"FAIL {name}: the line is gone"
     log = os.path.join(target, "run.log")
@@ -455,6 +456,56 @@ def run_one(row, timeout):
     return f"FAIL {name}: survived {row['cfg']} {row['test']} {row['seed']}"
 
 
+# Block name, item prefix of make test and the item of a missing table
+BLOCKS = {
+    "decoder": ("decoder", "40-mutant", "39-mutant-table"),
+    "det": ("detector", "41-det-mutant", "39-det-mutant-table"),
+    "eq": ("equalizer", "42-eq-mutant", "39-eq-mutant-table"),
+}
+
+VERDICTS = {
+    "killed": "killed",
+    "checker": "proved by the equivalence checker",
+    "miter": "proved by a miter",
+    "waived": "waived",
+    "survived": "survived",
+}
+
+RESULT_LINE = re.compile(r"^(PASS|FAIL|WAIVED) (?:(detector|equalizer) )?mutant (\d+) \([^)]*\): (.*)$")
+
+
+def verdict_of(line):
+    """Block, row id and verdict of a result line of run, or None for any other line."""
+    match = RESULT_LINE.match(line.rstrip())
+    if not match:
+        return None
+    status, block, row_id, text = match.groups()
+    if status == "WAIVED":
+        verdict = "waived"
+    elif status == "FAIL":
+        verdict = "survived"
+    elif text.startswith("killed by "):
+        verdict = "killed"
+    elif re.fullmatch(r"proved equivalent to \S+ by .+ at depth \d+ in \d+ s", text):
+        verdict = "miter"
+    elif re.fullmatch(r"proved equivalent to \S+ in \d+ s", text):
+        verdict = "checker"
+    else:
+        return None
+    return block or "decoder", verdict, row_id
+
+
+def count_line(design, rows, tally, known=None, not_run=None):
+    parts = [f"{rows} row" + ("" if rows == 1 else "s")]
+    for kind, words in list(VERDICTS.items()) + ([("not run", "not run")] if not_run is not None else []):
+        number = not_run if kind == "not run" else tally[kind]
+        part = f"{number} {words}"
+        if known and known.get(kind):
+            part += f" ({known[kind]} known)"
+        parts.append(part)
+    return f"{BLOCKS[design][0]} mutants: " + ", ".join(parts)
+
+
 def run(args):
     rows = read_table(args.design)
     units = set(args.units.split(",")) if args.units else set({"det": DET_UNITS, "eq": EQ_UNITS}.get(args.design, UNITS))
@@ -472,14 +523,79 @@ def run(args):
             results = list(pool.map(lambda row: run_det(row, args.timeout, args.design), selected))
     for line in results:
         print(line)
-    killed = sum(1 for line in results if line.startswith("PASS"))
-    waived = sum(1 for line in results if line.startswith("WAIVED"))
-    survived = len(results) - killed - waived
-    if waived:
-        print(f"{killed} killed or proved equivalent, {waived} waived, {survived} survived")
-    else:
-        print(f"{killed} killed, {survived} survived")
-    return 0 if survived == 0 else 1
+    # A line of no known form counts as a survivor
+    tally = {kind: 0 for kind in VERDICTS}
+    for line in results:
+        verdict = verdict_of(line)
+        tally[verdict[1] if verdict else "survived"] += 1
+    print(count_line(args.design, len(results), tally))
+    return 0 if tally["survived"] == 0 else 1
+
+
+def logged_verdict(log, design, row_id):
+    """Verdict of one row from its item log, or None and the reason it has none."""
+    if not os.path.exists(log):
+        return None, f"no log {log}"
+    with open(log, errors="replace") as handle:
+        found = [verdict_of(line) for line in handle]
+    found = [verdict for block, verdict, number in filter(None, found)
+             if block == BLOCKS[design][0] and number == row_id]
+    if not found:
+        return None, f"no result line in {log}"
+    if len(found) > 1:
+        return None, f"{len(found)} result lines in {log}"
+    return found[0], ""
+
+
+def item_known(logs, item):
+    description = os.path.join(logs, "items", item + ".item")
+    if not os.path.exists(description):
+        return False
+    with open(description) as handle:
+        return handle.read().split("\n")[2:3] == ["known"]
+
+
+def failed_alone(logs, item):
+    """Whether an item failed and is not known, so that the summary already counts it as failed."""
+    if item_known(logs, item) or not os.path.exists(os.path.join(logs, "items", item + ".item")):
+        return False
+    result = os.path.join(logs, item + ".res")
+    if not os.path.exists(result):
+        return True
+    with open(result) as handle:
+        return handle.read().split()[:1] != ["PASS"]
+
+
+def counts(args):
+    uncounted = []
+    for design, (block, prefix, table_item) in BLOCKS.items():
+        table = table_of(design)
+        if not os.path.exists(table):
+            print(f"{block} mutants: no table {os.path.relpath(table, ROOT)}")
+            uncounted.append(table_item)
+            continue
+        rows = read_table(design)
+        tally = {kind: 0 for kind in VERDICTS}
+        known = {}
+        missing = []
+        for row in rows:
+            item = f"{prefix}-{int(row['id']):03d}"
+            verdict, reason = logged_verdict(os.path.join(args.logs, item + ".log"), design, row["id"])
+            if verdict is None:
+                missing.append(f"    {block} mutant {row['id']} not run: {reason}")
+                uncounted.append(item)
+                verdict = "not run"
+            else:
+                tally[verdict] += 1
+            if item_known(args.logs, item):
+                known[verdict] = known.get(verdict, 0) + 1
+        print(count_line(design, len(rows), tally, known, len(missing)))
+        for line in missing:
+            print(line)
+    # Exit status 3 tells the summary that every row left out failed its own item
+    if not uncounted:
+        return 0
+    return 3 if all(failed_alone(args.logs, item) for item in uncounted) else 1
 
 
 def main():
@@ -499,10 +615,15 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    counts_parser = sub.add_parser("counts")
+    counts_parser.add_argument("--logs", default=os.path.join(build_dir(), "test"),
+                               help="folder of the item logs of make test or make ci")
     for command_parser in (draw_parser, run_parser):
         command_parser.add_argument("--design", choices=("decoder", "det", "eq"), default="decoder")
         command_parser.add_argument("--table", default="", help="a table to use instead of the design's own")
     args = parser.parse_args()
+    if args.command == "counts":
+        return counts(args)
     if args.table:
         TABLE_OVERRIDE[args.design] = os.path.abspath(args.table)
     return draw(args) if args.command == "draw" else run(args)
