@@ -174,8 +174,15 @@ def write_table(rows, design="decoder"):
     table = table_of(design)
     fields = FIELDS if design == "decoder" else DET_FIELDS
     os.makedirs(os.path.dirname(table), exist_ok=True)
+    # A table keeps the comment lines it has
+    comments = []
+    if os.path.exists(table):
+        with open(table) as handle:
+            comments = [line for line in handle if line.startswith("#")]
     with open(table, "w") as handle:
-        if design == "det":
+        if comments:
+            handle.writelines(comments)
+        elif design == "det":
             handle.write("# One-line RTL faults of the detector, drawn by scripts/mutants.py draw --design det."
                          " Rows are only added.\n")
         elif design == "eq":
