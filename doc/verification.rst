@@ -780,7 +780,7 @@ Only the shipped configuration is checked against the targets. At other configur
 Detector mutants
 ----------------
 
-The detector keeps its own table of 30 one-line faults, ``dv/mutants/det_mutants.tsv``, spread over brd_det_in, brd_det_bmu, brd_det_acs, the engine (brd_det_engine with brd_det_slots, brd_det_fwd, brd_det_bwd and brd_det_soft), brd_det_out and brd_det_regs. ``scripts/mutants.py draw --design det`` drew the lines with shuf from the seed ``brd-det``, once the engine ran at W + A cycles a window, and the table was committed before any row was run. Later draws only add rows.
+The detector keeps its own table of 30 one-line faults, ``dv/mutants/det_mutants.tsv``, spread over brd_det_in, brd_det_bmu, brd_det_acs, the engine (brd_det_engine with brd_det_slots, brd_det_fwd, brd_det_bwd and brd_det_soft), brd_det_out and brd_det_regs. ``scripts/mutants.py draw --design det`` drew the lines with shuf from the seed ``brd-det``, once the engine ran at W + A cycles a window (the same command on the RTL of commit 33ecf78 gives the 30 rows again). The table was not committed before its rows were run: its first commit, 2c04291, already holds the two waived rows, the two ``equivalence`` rows, the ``formal`` row and row 21 on the ``regs`` test. Rows 31 to 34 were added by hand in 4ad65dc as deliberate test bugs, and 6d61956 reworded the note of row 31. No row has left the table, and no fault, line or test has been changed.
 
 A candidate line is one that an operator of the decoder's fixed list can change, leaving out declarations, ``for`` headers, generate labels, assertions and system tasks. A line that names a handshake, counter, pointer, state, enable or reset counts as control logic, and any other as data. Half the rows are of each kind. The units differ in size far more than the decoder's (4 candidate lines in brd_det_acs, 145 in the engine), so each unit first gets one line of each kind where it has one, and the remaining rows of that kind are drawn from all units together.
 
@@ -796,9 +796,9 @@ regs       3     1        2     3                0                  0
 total      30    15       15    25               3                  2
 =========  ====  =======  ====  ===============  =================  ======
 
-A row names its test the way a line of ``dv/tests/det_top.list`` or ``dv/tests/det_units.list`` does (bench, file list, seed and plusargs). ``scripts/mutants.py run --design det`` copies ``rtl/`` into the build folder, applies the row at the line nearest its recorded one that still holds the old text, points the file list at the copy and runs the test with ``make unit``. The row is killed when the test fails, whether by the scoreboard, a bound checker or the cycle watchdog. A wall-clock time-out is not a kill, and a row whose line is gone fails. ``make test`` and ``make ci`` run every row as an item of its own (``41-det-mutant-<id>``, for the units in ``DET_MUTANT_UNITS``), and ``make mutants`` runs both tables.
+A row names its test the way a line of ``dv/tests/det_top.list`` or ``dv/tests/det_units.list`` does (bench, file list, seed and plusargs). ``scripts/mutants.py run --design det`` copies ``rtl/`` into the build folder, applies the row at the line nearest its recorded one that still holds the old text, points the file list at the copy and runs the test with ``make unit``. The row is killed when the test fails, whether by the scoreboard, a bound checker or the cycle watchdog. A wall-clock time-out is not a kill, and a row whose line is gone fails. ``make test`` and ``make ci`` run every row as an item of its own (``41-det-mutant-<id>``, for the units in ``DET_MUTANT_UNITS``), and ``make mutants`` runs all three tables.
 
-Two other kinds of row hold a proof instead of a test. An ``equivalence`` row synthesizes the mutated module alone and has the equivalence checker prove the netlist equal to the original RTL of that module (``make synth``, then ``make equiv`` with the module as top). A ``formal`` row proves the mutated module equal to the original in a miter (``dv/mutants/brd_det_bmu_miter.sv``) with SymbiYosys, by k-induction from reset at the depth in the seed column. The miter compares ``out_valid`` in every cycle and the branch metrics under ``out_valid``, because the recursions read them only then. A ``waived`` row carries its reason in the last column.
+Two other kinds of row hold a proof instead of a test. An ``equivalence`` row synthesizes the mutated module alone and has the equivalence checker prove the netlist equal to the original RTL of that module (``make synth``, then ``make equiv`` with the module as top). Of the two jobs of ``make equiv`` only the first compares the netlist with the original RTL. The second compares it with the word-level view that synthesis wrote of the mutated module, so it checks synthesis alone, and the row rests on the first. A ``formal`` row proves the mutated module equal to the original in a miter (``dv/mutants/brd_det_bmu_miter.sv``) with SymbiYosys, from reset at the depth in the seed column, with the engine that the plusargs column names (``-`` for k-induction with ``smtbmc bitwuzla``, which both of the detector's rows use). The miter compares ``out_valid`` in every cycle and the branch metrics under ``out_valid``, because the recursions read them only then. A ``waived`` row carries its reason in the last column.
 
 Results
 ~~~~~~~
@@ -849,6 +849,96 @@ id  fault                                            test                       
 ==  ===============================================  =============================  ==============================================================================
 
 The simulation rows took 31 s to 40 s each with their build, two at a time, and row 34 took 512 s. Row 34 is the RTL form of the change that had left the model's output alone, a limit above the distance at which the metric saturates, and it cannot change a metric.
+
+Equalizer mutants
+-----------------
+
+The equalizer's table, ``dv/mutants/eq_mutants.tsv``, has the detector's columns and is drawn and run by the same script. ``scripts/mutants.py draw --design eq`` drew its 30 lines with shuf from the default seed ``brd``, and the table was committed in 2094ad8 with every row on the default test (``brd_eq_top_tb``, default configuration, ``+test=random``, seed 1) before any row was run. The same command on the RTL of that commit gives the same 30 rows again.
+
+Candidate lines are chosen as for the detector. The equalizer adds its own words to the detector's control list, such as mark, credit, slot, window, mode, load, queue and sync. A file ``brd_eq_<unit>_<part>.sv`` belongs to its unit, so the interpolator's package counts for brd_eq_interp. The units differ in size even more than the detector's (one candidate data line in brd_eq_in, 104 control lines in brd_eq_nco), so the draw again gives each unit one line of each kind first and takes the other five rows of each kind from all units together. The candidate counts below are those of the RTL at the draw.
+
+=======  =============  ==========  ============  =========  ======================
+unit     control lines  data lines  control rows  data rows  rows
+=======  =============  ==========  ============  =========  ======================
+in       28             1           1             1          1, 16
+nco      104            16          3             2          2, 13, 14, 17, 27
+interp   3              4           1             1          3, 18
+fir      2              7           1             1          4, 19
+lms      26             24          1             2          5, 20, 28
+ted      58             12          1             2          6, 21, 29
+zps      33             12          2             2          7, 15, 22, 30
+sync     30             9           1             1          8, 23
+out      87             7           3             1          9, 11, 12, 24
+regs     41             30          1             2          10, 25, 26
+total    412            122         15            15         1 to 30
+=======  =============  ==========  ============  =========  ======================
+
+Rows run as the detector's do. ``scripts/mutants.py run --design eq`` applies a row to a copy of ``rtl/`` at the line nearest its recorded one that still holds the old text, and runs its test (bench, file list, seed and plusargs, as a line of ``dv/tests/eq_top.list`` gives them) with ``make unit``. A failing test kills the row. A wall-clock time-out is no kill, and neither is a mutant that does not build, so in both cases the row fails. ``make test`` and ``make ci`` run every row as an item of its own (``42-eq-mutant-<id>``, for the units in ``EQ_MUTANT_UNITS``), and ``make mutants`` runs all three tables. A line ``equalizer mutant <id>`` in ``dv/tests/known_issues.list`` marks the item of that row as a known issue, which runs as usual but counts apart.
+
+An ``equivalence`` row is synthesized and checked as for the detector, but with every file of ``rtl/eq/brd_eq.f`` except brd_eq_top.sv and with the equalizer's constraints, because an equalizer unit can hold units of its own. A ``formal`` row names a miter in its list column, a file whose module has the file's base name and holds the original module beside the mutated copy, renamed ``<module>_mutant``. SymbiYosys reads the files of an ``equivalence`` row, the renamed copy and the miter, with the miter on top, flattens it and proves it in prove mode to the depth in the seed column, with the engine line in the plusargs column. A ``-`` there means ``smtbmc bitwuzla``, which does k-induction, and ``abc pdr`` can be given instead. The row passes only when the log holds ``DONE (PASS``. Rows 6 and 21 are ``formal`` rows with the miter ``dv/mutants/brd_eq_ted_miter.sv``, and row 31 is one with ``dv/mutants/brd_eq_nco_miter.sv``.
+
+Both miters drive the two copies from the same free inputs, hold reset in the first cycle only and compare every output in every cycle after it, with no valid to qualify them. The data flops of brd_eq_nco and brd_eq_ted have no reset, so two unchanged copies started from two free power-up states already differ (in brd_eq_nco, for example, the taps of an end token come from window beats that were never written). Each miter therefore assumes, in the first cycle only, that the two copies start from one power-up state, which is what a mutant of one design means. Nothing else is assumed. The parameter inputs are free in every slot and every cycle, which covers more than the block, whose parameters are held for a read. To let induction close, each miter also asserts, and so proves, that every flop of the two copies stays equal, and states the facts that make the change harmless as assertions on the original:
+
+* brd_eq_ted: an error is never -1024, a square stays below 2^20, a partial or least metric below 2^21, and a first difference fits in 21 signed bits, at each stage under its valid.
+* brd_eq_nco: the jump terms of the three limit sums agree from the zero-phase start capture through L1 to L2 (``loop_step_l2`` is ``loop_step_low_l2 + FREQ_MIN`` and ``loop_step_high_l2`` is ``loop_step_low_l2 + FREQ_MIN - FREQ_MAX - 1``), so a zero ``from_min`` gives ``freq_sum = FREQ_MIN`` and a negative ``above_max``.
+
+The miters name the registers of their module. A renamed register stops the build, and one that is missing from a list starts free in the two copies, so either way the proof fails rather than passes. Non-equivalent faults on copies showed that the miters can fail: in brd_eq_ted the cast of row 6 narrowed to METRIC_W - 4 bits and that of row 21 to METRIC_W - 5 bits each gave a counterexample (at steps 11 and 10, and at step 12 on ``ted_lms_sign`` with only the outputs compared), and in brd_eq_nco ``from_min <= 1`` gave one at step 9 and the clamp value made FREQ_MAX one at step 11 on the interpolator outputs. None of these faults is in the table.
+
+Changes after the draw
+~~~~~~~~~~~~~~~~~~~~~~
+
+No line number of a row has been changed, although the RTL has moved since the draw (row 2 from line 674 to 745, for example). Every old text is still in its file, and the runner finds it by the rule above. Row 31 now lands in the integrator clamp as b62bba3 rewrote it, the same decision at line 613. The other changes are these:
+
+=======  =======================  ==================================================================================
+commit   rows                     change
+=======  =======================  ==================================================================================
+5fbee94  27                       removed, with no reason given. Its fault (``(INDEX_W + PHASE_W)'`` made
+                                  ``(INDEX_W - PHASE_W)'`` in the lane position of brd_eq_nco) asks for a cast of
+                                  width 4 - 5 = -1, which the simulator refuses, so the mutant does not build.
+5fbee94  31                       added by a draw of one row (below), as an ``equivalence`` row: ``from_min < 0``
+                                  made ``<= 0`` in the integrator clamp of brd_eq_nco
+5fbee94  8, 16, 25                given other lines of ``dv/tests/eq_top.list``: ``reset_mid`` seed 14, ``events``
+                                  seed 2 and ``regs`` seed 12
+5fbee94  6, 18, 20, 21, 28, 29    made ``equivalence`` rows, each with its reason
+43a9061  6, 21                    waived, because the equivalence checker leaves the registered metric free and so
+                                  cannot show that the narrower cast keeps every reachable value
+43a9061  31                       listed in ``dv/tests/known_issues.list`` as a survivor
+=======  =======================  ==================================================================================
+
+The commit does not record how row 31 was made, but we could draw it again. ``scripts/mutants.py draw --design eq --count 1`` on the table of 2094ad8 without row 27 gives exactly row 31 (id, unit, kind, line, old and new text), on the RTL of 2094ad8 and on that of the commit before 5fbee94. With one data row wanted, brd_eq_in is offered first, but its only candidate data line is already row 16, so the row goes to brd_eq_nco. With row 27 still in the table the same command draws line 251 of brd_eq_nco (``lms_outstanding <``), and with ``--count 2`` the first new row is a control row of brd_eq_in. So the row matches a draw made after row 27 had been taken out.
+
+Commit 1f2c5e2 made rows 6, 21 and 31 ``formal`` rows, took row 31 off the known issues and added row 32 by hand. Row 32 brings back the fault of row 27 at its drawn line (606, now 666). The mutant still does not build, so the row can be neither killed nor proved. A row that does not build may leave the table, but we keep every drawn fault in it, so row 32 is waived with that reason, the only waiver of the table now that rows 6 and 21 are proved. With it the table holds 31 rows, 15 of control and 16 of data.
+
+Results
+~~~~~~~
+
+The 23 rows with a test were run again on commit 4a80502 with ``scripts/mutants.py run --design eq``, one at a time, and each was killed by its test in 10 s to 17 s with its build. In the same runs rows 8, 16 and 25 survived the default test, so each needs the line it names. The ``equivalence`` rows were not run again for this section. The RTL and the rows are the same as on commit 8f77d73, where the ``make ci`` run on a clean clone passed every equalizer row but row 31, whose item ran as a known issue. Row 32 was run once and stopped at the build.
+
+==  ===============================================  ==============================================================================
+id  fault                                            outcome
+==  ===============================================  ==============================================================================
+18  ``scaled < X_MIN`` made ``<=`` in the            proved equivalent. A sample equal to the lower limit saturates to that same
+    saturation of brd_eq_interp                      limit.
+20  ``tap < MAIN_TAP`` made ``<=`` in the tap index  proved equivalent. The function is never called with MAIN_TAP itself, only with
+    function of brd_eq_lms                           its neighbours and the single taps.
+28  the sign extension of a single-tap step in       proved equivalent. The step has DELTA_W = X_W + 8 bits, at most 19, so a sign
+    brd_eq_lms to ACC_W - 1 bits, not ACC_W + 1      extension to 23 bits on the way changes nothing.
+29  ``right < left`` made ``<=`` in the lesser-of    proved equivalent. The lesser of two equal values is the same value.
+    function of brd_eq_ted
+6   the cast of a registered metric difference in    proved equivalent by the miter, k-induction at depth 2 in 21 s to 44 s. The
+    brd_eq_ted narrowed from METRIC_W + 1 to         difference is that of two squares, so its magnitude stays below 2^20 (196,608
+    METRIC_W - 1 bits                                at most when every target is -128 and the sample is -128), and 21 signed bits
+                                                     hold it.
+21  the same cast of a registered least metric       proved equivalent by the same miter, 21 s to 44 s. The least metric is a sum of
+                                                     two squares, so it stays below 2^21 (524,288 at most).
+31  ``from_min < 0`` made ``<= 0`` in the            proved equivalent by the miter, k-induction at depth 1 in 32 s to 65 s. A sum
+    integrator clamp of brd_eq_nco                   equal to the lower limit clamps to that same limit.
+32  the fault of row 27                              waived. The mutant does not build.
+==  ===============================================  ==============================================================================
+
+Rows 6 and 21 were waived before, with the reason that each metric is a sum of three squares of errors of at most 512 and so at most 786,432. That figure was wrong, because a difference is of two squares and a least metric a sum of two, but the conclusion holds, and the miter now proves it. The equivalence checker gave no proof for any of the three rows, because it leaves registers free. It gave none either when it compared the two designs after two cycles of reset, which set only 129 of the 3,370 registers of brd_eq_nco and 19 of the 17,118 of brd_eq_ted, nor for row 31 when it also let the unset registers take chosen values after reset (``tools/logs/eq_mutants_equiv.txt``). So SymbiYosys stands in for it there. The miter rows of brd_eq_ted took 267 s and 406 s with ``abc pdr`` instead, and ``smtbmc yices`` took about two minutes. On brd_eq_nco, ``abc pdr`` and ``smtbmc yices`` found no answer in ten minutes.
+
+Of the 31 rows, 23 are killed by their tests, 4 are proved equivalent by the equivalence checker and 3 by a miter (rows 6, 21 and 31), and row 32 is waived because it does not build. No row survives.
 
 Equalizer coverage
 ------------------
@@ -993,6 +1083,8 @@ The Verilator builds compile on four jobs each (``HEAVY_ITEM_JOBS``), and no mor
 Coverage runs as ``make coverage`` does, with the same builds, runs and report, but every build and every run is an item of its own. A build does not wait for the others, and its runs start as soon as it is done. The run list is written once before any item starts. Besides its own checks, the report fails when a line of the list left no counts, so a failed coverage run fails its own item and, when it left no counts, the report too.
 
 At the end ``make ci`` prints every failed item with the last lines of its log, then one line for each stage and one for the whole run, and then the closing line ``N passed, M failed``. A stage line gives the number of items, the wall time from the first start to the last end of the stage's items, the sum of their item times and the CPU time of the items and everything they ran. Stages overlap, so their wall times add up to more than the total, which runs from the start of ``make ci`` to the end of its last item.
+
+Before the stage lines, ``make test`` and ``make ci`` print one line for each mutant table, counted from the result line in each row's item log, in the form ``equalizer mutants: R rows, K killed, E proved by the equivalence checker, M proved by a miter, W waived, S survived (N known), X not run``. ``make mutants`` ends the run of each table with the same split. Every failed row counts as survived, whatever the reason, and known rows count under their verdict, with their number in parentheses. A row with no log or no result line is named as not run, and when such a row has no failed item of its own, the count adds one failure to the closing line.
 
 Run time
 ~~~~~~~~
