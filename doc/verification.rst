@@ -912,7 +912,7 @@ Commit 1f2c5e2 made rows 6, 21 and 31 ``formal`` rows, took row 31 off the known
 Results
 ~~~~~~~
 
-The 23 rows with a test were run again on commit 4a80502 with ``scripts/mutants.py run --design eq``, one at a time, and each was killed by its test in 10 s to 17 s with its build. In the same runs rows 8, 16 and 25 survived the default test, so each needs the line it names. The ``equivalence`` rows were not run again for this section. The RTL and the rows are the same as on commit 8f77d73, where the ``make ci`` run on a clean clone passed every equalizer row but row 31, whose item ran as a known issue. Row 32 was run once and stopped at the build.
+The 23 rows with a test were run again on commit 4a80502 with ``scripts/mutants.py run --design eq``, one at a time, and each was killed by its test in 10 s to 17 s with its build. In the same runs rows 8, 16 and 25 survived the default test, so each needs the line it names. In the ``make ci`` run on a clean clone of commit 8d66188 every row passed its item, the proofs included, and the summary counted 23 killed, 4 proved by the equivalence checker, 3 proved by a miter, 1 waived and none survived or not run. Row 32 was run once as a test row, before it was waived, and stopped at the build.
 
 ==  ===============================================  ==============================================================================
 id  fault                                            outcome
@@ -925,11 +925,11 @@ id  fault                                            outcome
     brd_eq_lms to ACC_W - 1 bits, not ACC_W + 1      extension to 23 bits on the way changes nothing.
 29  ``right < left`` made ``<=`` in the lesser-of    proved equivalent. The lesser of two equal values is the same value.
     function of brd_eq_ted
-6   the cast of a registered metric difference in    proved equivalent by the miter, k-induction at depth 2 in 21 s to 44 s. The
+6   the cast of a registered metric difference in    proved equivalent by the miter, k-induction at depth 2 in 21 s to 54 s. The
     brd_eq_ted narrowed from METRIC_W + 1 to         difference is that of two squares, so its magnitude stays below 2^20 (196,608
     METRIC_W - 1 bits                                at most when every target is -128 and the sample is -128), and 21 signed bits
                                                      hold it.
-21  the same cast of a registered least metric       proved equivalent by the same miter, 21 s to 44 s. The least metric is a sum of
+21  the same cast of a registered least metric       proved equivalent by the same miter, 21 s to 54 s. The least metric is a sum of
                                                      two squares, so it stays below 2^21 (524,288 at most).
 31  ``from_min < 0`` made ``<= 0`` in the            proved equivalent by the miter, k-induction at depth 1 in 32 s to 65 s. A sum
     integrator clamp of brd_eq_nco                   equal to the lower limit clamps to that same limit.
